@@ -1,0 +1,109 @@
+Skiddaw-GNSSDO interface specification
+======================================
+
+This document fixes what is seen at the ports and registers of ``skd_gnssdo``.
+Unit behaviour that the host or a testbench can observe is specified in the
+unit sections included at the end, and register fields in the register
+sections of each window.
+
+Clock and reset
+---------------
+
+Everything runs on ``clk``. ``rst`` is synchronous and active high. While
+``rst`` is high, and in the first cycle after it falls, no port accepts a
+transfer: ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
+``s_axil_bvalid``, ``s_axil_rvalid`` and ``m_axis_tvalid`` are low, no pulse
+leaves on ``pps_pulse`` or ``lbk_pulse``, ``fe_cal_sel`` and ``lbk_sel`` are
+zero and the DAC interface is idle (``dac_cs_n`` high, ``dac_sclk`` low).
+Interpolator strobes are ignored in those cycles. Every register returns to
+its reset value, and the ToD restarts at zero.
+
+Ports
+-----
+
+================== ====== =================== ==========================================
+port               dir    width               function
+================== ====== =================== ==========================================
+clk                in     1                   480 MHz clock
+rst                in     1                   synchronous reset, active high
+tdc_valid          in     N_CH                interpolator strobe per channel
+tdc_code           in     8 x N_CH            raw tap code, channel ch at [8ch+7:8ch]
+fe_cal_sel         out    N_CH                routes B's edges into that channel's front end
+lbk_pulse          out    1                   loopback pulse (one cycle)
+lbk_fine           out    8                   fine-delay code of the loopback pulse
+lbk_sel            out    N_CH                one-hot front end that receives the loopback pulse
+pps_pulse          out    N_OUT               pulse outputs
+pps_fine           out    8 x N_OUT           fine-delay code per output
+dac_sclk           out    1                   EFC DAC SPI clock
+dac_mosi           out    1                   EFC DAC SPI data
+dac_cs_n           out    1                   EFC DAC SPI chip select, active low
+s_axil_*           in/out AXI4-Lite           host registers, 16-bit byte address, 32-bit data
+m_axis_tdata       out    128                 timestamp record
+m_axis_tvalid      out    1                   AXI4-Stream valid
+m_axis_tready      in     1                   AXI4-Stream ready
+m_axis_tlast       out    1                   always high, one record per transfer
+irq                out    1                   level interrupt
+================== ====== =================== ==========================================
+
+N_CH = N_IN + 2. Channel N_IN is the GNSS receiver's pulse and channel N_IN+1
+is oscillator B.
+
+Interpolators and timing reference
+----------------------------------
+
+Let e_n be the n-th rising edge of ``clk`` after the last edge that samples
+``rst`` high. The coarse count of e_n is n mod 2^32. An event on channel ch at
+a time between e_(C-1) (exclusive) and e_C (inclusive) is sampled at e_C. Its
+interpolator drives ``tdc_valid[ch]`` high for one cycle with the code in the
+cycle that e_(C+3) starts. The code encodes the delay from the event to e_C,
+which lies in [0, P).
+
+A fine-delayed output (``pps_pulse`` or ``lbk_pulse``) that is high in the
+cycle that e_C starts, with code f, leaves the delay line at
+t(e_C) + f x P / 256.
+
+Timestamp records
+-----------------
+
+=========== ======= ==================================================
+bits        field   meaning
+=========== ======= ==================================================
+15:0        frac    fraction of a nanosecond, 2^-16 ns
+45:16       ns      nanoseconds, 0 to 999,999,999
+93:46       sec     seconds
+95:94       --      zero
+100:96      channel input channel
+103:101     --      zero
+104         UNCAL   the channel had no calibration table
+105         COLLIDE the record met a loopback injection in its gate
+106         LOSS    one or more records were dropped before this one
+107         LAT     the channel's latency estimate is outside its span
+111:108     --      zero
+127:112     seq     sequence number, one per record offered to the stream
+=========== ======= ==================================================
+
+Records leave in non-decreasing order of their time field, and every event
+that was captured leaves exactly once, unless it was dropped at a full capture
+FIFO or at a full stream FIFO (each counted).
+
+Register map
+------------
+
+The byte address space is split into windows of 1 KiB. Reads and writes are
+32 bits wide. An access outside a mapped register returns SLVERR.
+
+=========== ========== =========================================
+base        unit       content
+=========== ========== =========================================
+0x0000      csr        identity, control, interrupts, stream
+0x0400      tod        time, interval, rate, steps, slews, outputs
+0x0800      tsc        channel enables, capture counters, reorder status
+0x0C00      dnl        calibration control, table access
+0x1000      lbk        loopback control, latency estimates
+0x1400      gref       GNSS reference, sawtooth FIFO, status
+0x1800      pm         phase measurements
+0x1C00      alu        sequencer status and counters
+0x2000      avar       Allan results
+0x2400      ens        ensemble configuration and state
+0x2800      srv        servo configuration, DAC and holdover
+=========== ========== =========================================
