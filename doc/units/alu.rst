@@ -1,0 +1,298 @@
+skd_alu fixed-point sequencer
+=============================
+
+``skd_alu`` runs the per-epoch statistics, ensemble and servo math. It issues
+one micro-op per cycle, in order, from a ROM microprogram, and it reaches the
+state of the other units through the load/store port ``m_ls_*``. The program
+starts at ROM address 0 on every ``program_start`` pulse and runs until it
+issues ``end``.
+
+We chose assembler-checked scheduling over an interlock. The hardware never
+stalls and never forwards a result, so every operation has a fixed latency and
+the assembler refuses a program that reads a result too early or lets two
+writes of one register land out of order.
+
+Datapath
+--------
+
+- Register file of 64 registers, 64 bits each. ``r0`` always reads zero and
+  ignores writes. The other registers are not reset, so a program must write
+  a register before it reads it in the same run. Values do not carry from one
+  run to the next by contract, and persistent state lives in the units'
+  load/store windows.
+- One carry flag ``C``, written only by ``addc``, ``adc``, ``subc`` and ``sbc``.
+- Five sticky saturation flags, one per cause (see Saturation).
+- A return stack of 4 entries for ``call`` and ``ret``.
+
+Pipeline and latencies
+----------------------
+
+An instruction is decoded and reads its registers in the issue cycle D, then
+passes through the execute stages E1 to E4. Adds, logic, compares, shifts and
+bit counts write the register file at the end of E2. Multiplies and loads
+write it at the end of E4, through a second write port.
+
+============================== ======== =========================================
+class                          latency  stages
+============================== ======== =========================================
+A (add, logic, shift, compare) 3        E1 low 32 bits, E2 high 32 bits and carry
+M (``mul``, ``mulsl``)         5        E1 four 16x16 products, E2 partial-product
+                                        compression and low add, E3 high add,
+                                        E4 post-shift and saturation
+L (``ld``)                     5        E1 address, E2 ``m_ls_rd``, E4 data
+carry flag ``C``               3        as class A
+============================== ======== =========================================
+
+Latency L means that an instruction issued in slot j writes a result that an
+instruction issued in slot i can read when i >= j + L. Slots count issue
+cycles, so ``nop`` fills them and the bubbles of a taken branch count too.
+
+The assembler checks these rules on every path through the program:
+
+- A register or ``C`` is read no earlier than its latency allows.
+- A write to a register must land strictly after every earlier pending write
+  of the same register (a class A write issued within two slots after a class
+  M or L write of the same register is refused).
+- At ``call``, ``ret`` and ``end`` no write may still be pending once the
+  transfer's own cycles have passed. A routine therefore starts and returns
+  with every result in place.
+- Calls nest at most 4 deep, and the call graph has no cycle.
+
+Control flow costs:
+
+=============================== =======================================
+instruction                     issue cycles
+=============================== =======================================
+anything not listed             1
+``br``, ``call``, ``ret``       2 (resolved in D, one bubble)
+conditional branch, not taken   1
+conditional branch, taken       3 (resolved in E1, two bubbles)
+``end``                         1, then fetch stops
+=============================== =======================================
+
+Instruction set
+---------------
+
+All operations are on 64-bit two's-complement values unless stated. ``imm``
+is a 32-bit immediate, sign-extended to 64 bits. ``k`` is a 6-bit constant.
+Results wrap modulo 2^64 unless the operation saturates.
+
+Class A:
+
+===================== ================================================== ========
+instruction           operation                                          flags
+===================== ================================================== ========
+``add rd, ra, rb``    rd = ra + rb
+``sub rd, ra, rb``    rd = ra - rb
+``adds rd, ra, rb``   rd = sat(ra + rb), signed                          ADD
+``subs rd, ra, rb``   rd = sat(ra - rb), signed                          SUB
+``addc rd, ra, rb``   rd = ra + rb, C = unsigned carry out
+``adc rd, ra, rb``    rd = ra + rb + C, C = unsigned carry out
+``subc rd, ra, rb``   rd = ra - rb, C = unsigned borrow (ra < rb)
+``sbc rd, ra, rb``    rd = ra - rb - C, C = unsigned borrow
+``addi rd, ra, imm``  rd = ra + imm
+``and rd, ra, rb``    bitwise (also ``or``, ``xor``)
+``andi rd, ra, imm``  bitwise with imm (also ``ori``, ``xori``)
+``lih rd, ra, imm``   rd = {imm[31:0], ra[31:0]}
+``slt rd, ra, rb``    rd = 1 if ra < rb signed, else 0
+``sltu rd, ra, rb``   rd = 1 if ra < rb unsigned, else 0
+``min rd, ra, rb``    signed minimum (also ``max``)
+``shl rd, ra, k``     rd = ra << k
+``shr rd, ra, k``     rd = ra >> k, logical
+``sar rd, ra, k``     rd = ra >> k, arithmetic
+``shls rd, ra, k``    rd = sat(ra << k), signed                          SHIFT
+``shlv rd, ra, rb``   as ``shl`` with the amount rb[6:0] (also ``shrv``,
+                      ``sarv``). An amount of 64 or more shifts every
+                      bit out.
+``shlsv rd, ra, rb``  as ``shls`` with the amount rb[6:0]                SHIFT
+``clz rd, ra``        number of leading zeros, 0 to 64
+``ctz rd, ra``        number of trailing zeros, 0 to 64
+``rseed rd, ra``      reciprocal seed, see Reciprocal                    RECIP
+===================== ================================================== ========
+
+sat() clamps to the signed range [-2^63, 2^63 - 1]. A saturating shift that
+moves any bit that differs from the sign out of bit 63 (or an amount of 64 or
+more on a nonzero value) gives the clamp of the sign of ra.
+
+Class M. Each operand is a 32-bit half of its register, named by a suffix:
+``.lu`` (bits 31:0, unsigned), ``.ls`` (bits 31:0, signed), ``.hu`` (bits
+63:32, unsigned) and ``.hs`` (bits 63:32, signed). A missing suffix means
+``.ls``. The 64-bit product p is exact. It is unsigned when both operands are
+unsigned, and signed otherwise.
+
+=============================== ============================================ =====
+instruction                     operation                                    flags
+=============================== ============================================ =====
+``mul rd, ra.X, rb.Y``          rd = p
+``mul rd, ra.X, rb.Y, k``       rd = p >> k (arithmetic if p is signed,
+                                logical if unsigned, truncating)
+``mulsl rd, ra.X, rb.Y, k``     rd = sat(p << k), signed clamp               MUL
+=============================== ============================================ =====
+
+Class L and load/store:
+
+=============================== ============================================
+instruction                     operation
+=============================== ============================================
+``ld rd, addr``                 rd = word at ls address addr
+``ld rd, off(ra)``              rd = word at (ra[11:0] + off) mod 2^12
+``st rb, addr``                 word at addr = rb
+``st rb, off(ra)``              word at (ra[11:0] + off) mod 2^12 = rb
+=============================== ============================================
+
+A load or store issued in slot j drives ``m_ls_rd`` or ``m_ls_wr`` for one
+cycle in cycle j + 2, and a load samples ``m_ls_rdata`` in cycle j + 4. A store
+therefore reaches its unit before any load issued after it. The port carries
+at most one transfer per cycle.
+
+Control:
+
+======================= ================================================
+instruction             operation
+======================= ================================================
+``nop``                 no operation (``nop n`` assembles n of them)
+``br label``            jump
+``beqz ra, label``      branch if ra = 0 (also ``bnez``, ``bltz``,
+                        ``bgez``, ``blez``, ``bgtz``, signed tests)
+``call label``          push the return address and jump
+``ret``                 return to the address on top of the stack
+``end``                 the run ends, fetch stops until the next start
+======================= ================================================
+
+Pseudo-instructions: ``li rd, imm`` (``addi rd, r0, imm``), ``li64 rd, value``
+(``addi`` then ``lih``, 2 slots), ``mov rd, ra`` (``or rd, ra, r0``) and
+``neg rd, ra`` (``sub rd, r0, ra``).
+
+Saturation
+----------
+
+============ ====== ==============================================
+flag         bit    set by
+============ ====== ==============================================
+ADD          0      ``adds`` that clamps
+SUB          1      ``subs`` that clamps
+MUL          2      ``mulsl`` that clamps
+SHIFT        3      ``shls`` or ``shlsv`` that clamps
+RECIP        4      ``rseed`` of zero
+============ ====== ==============================================
+
+A flag is set at the end of the stage that detects the clamp and stays set
+until the host clears it (write one to clear). The ``saturation`` event
+pulses for one cycle whenever some flag goes from clear to set. A flag that
+is set again while still set raises no event. When the host clears a flag in
+the cycle that the program sets it, the flag stays set and the event pulses.
+
+Reciprocal
+----------
+
+``rseed`` expects a normalized operand (bit 63 set) and returns a seed for
+y = 2^63 / x_h, where x_h = ra[63:32]. The seed comes from a table of 256
+entries indexed by ra[62:55], each the rounded reciprocal at the middle of its
+interval, so its relative error is below 2^-9. Of an operand of zero it
+returns 2^32 - 1 and sets RECIP.
+
+The library routine ``recip`` (``ucode/lib.s``) takes x in r1 (unsigned,
+nonzero) and returns y in r1 and s in r2 with
+
+  1/x = y x 2^-s (1 + epsilon),   2^31 <= y <= 2^32 - 1,   |epsilon| < 2^-30.
+
+s is 95 - clz(x), so it lies in 32 to 95. The routine normalizes x, takes the
+seed and runs two Newton-Raphson steps on x_h. It takes at most 40 issue
+cycles including its ``call`` and ``ret``, clobbers r1 to r7 and nothing else, and
+of x = 0 it returns y = 2^32 - 1 with RECIP set.
+
+Register conventions
+--------------------
+
+============ ====================================================================
+registers    use
+============ ====================================================================
+r0           zero
+r1 to r7     arguments and results of routines, clobbered by every call
+r8 to r31    temporaries of any section, clobbered by a section call
+r32 to r39   epoch inputs, written by the main program before the sections run,
+             read-only for the sections
+r40 to r47   section results, each written only by the section named below
+r48 to r63   temporaries of any section, clobbered by a section call
+============ ====================================================================
+
+Library routines (``ucode/lib.s``) clobber only r1 to r7 and ``C``. A section
+may clobber r1 to r31, r48 to r63 and ``C``, and writes no register of r32 to
+r47 other than its own results.
+
+Epoch program
+-------------
+
+The main program (``ucode/main.s``) loads the epoch inputs, calls the
+sections in a fixed order and then runs the servo (``ucode/srv.s``).
+
+#. Load the inputs into r32 to r39.
+#. ``call avar_epoch`` (``ucode/avar.s``): Allan updates of the levels due and
+   the finalizes.
+#. ``call ens_epoch`` (``ucode/ens.s``): ensemble update. It leaves r40 and
+   r41.
+#. Servo, DAC and actuation words to ``skd_srv``.
+#. ``end``.
+
+The assembler takes the files in the order main, lib, srv, avar, ens. A label
+is global. ``.default name, fallback`` makes a call of an undefined ``name``
+go to ``fallback``. The main program uses it so that it runs before the
+Allan and ensemble sections exist. The fallback of ``avar_epoch`` returns at
+once, and the fallback of ``ens_epoch`` is the ensemble with A as its sole
+active member (weight 2^30), so r40 = r32.
+
+============ ============================================================= ============
+register     content                                                       format
+============ ============================================================= ============
+r32          x_AG, phase of A against GNSS                                 phase
+r33          x_BG, phase of B against GNSS                                 phase
+r34          x_AB, phase of A against B                                    phase
+r35          validity: bit 0 x_AG, bit 1 x_BG, bit 2 x_AB, bit 3 e_T,      bits
+             bit 4 e (residual)
+r36          GNSS reference mode (0 tracking, 1 acquisition, 2 holdover)   code
+r37          residual e of the GNSS pulse from the nearest grid time       phase
+r38          e_T, output time (ToD) against GNSS                           phase
+r39          epoch count since reset (wraps at 2^64)                       integer
+r40          x_EG, ensemble time against GNSS (written by ``ens_epoch``)   phase
+r41          ensemble status: bit 0 x_EG valid (written by ``ens_epoch``)  bits
+============ ============================================================= ============
+
+Number formats
+--------------
+
+Every quantity shared between units uses one of these formats. A section
+documents its own internal formats.
+
+=========== ============================ =============================================
+name        unit of one LSB              note
+=========== ============================ =============================================
+phase       2^-16 ns, signed 64 bits     the fine unit of the timestamp path
+frequency   2^-32 ns per epoch, signed   phase change per epoch with 16 more bits
+rate        2^-48, signed                fractional frequency, as ``loop_rate``
+weight      2^-30, unsigned              ensemble weights sum to exactly 2^30
+=========== ============================ =============================================
+
+Run control
+-----------
+
+``program_start`` starts a run at address 0 with an empty return stack. The
+run's cycle count is the number of cycles from the cycle after
+``program_start`` up to and including the cycle in which ``end`` issues. A
+``program_start`` that arrives while a run is active (from its start pulse to
+its ``end`` cycle, inclusive) is an overrun. The running program goes on, the
+new start is dropped, so that epoch is skipped, ``overrun`` pulses in the
+next cycle and the overrun count and status bit are updated. A run that does
+not issue ``end`` within 65,535 cycles is stopped, counted as a timeout and
+reports 65,535 as its cycle count.
+
+The specification bounds a run to 3,000 cycles in the worst epoch. The bound
+checker asserts this on every run, and the host can read the last and worst
+cycle counts (doc/regs/alu.rst).
+
+Reset
+-----
+
+``rst`` stops a run at once. During reset and in the first cycle after it,
+``m_ls_rd``, ``m_ls_wr`` and the events are low, and the unit acknowledges
+no register request, because the host bus keeps at most one open and none
+arrives then. A ``program_start`` in the first cycle after reset is ignored.
