@@ -192,9 +192,9 @@ interval, so its relative error is below 2^-9. Of an operand of zero it
 returns 2^32 - 1 and sets RECIP.
 
 The library routine ``recip`` (``ucode/lib.s``) takes x in r1 (unsigned,
-nonzero) and returns y in r1 and s in r2 with
+nonzero) and returns y in r1 and s in r2 with::
 
-  1/x = y x 2^-s (1 + epsilon),   2^31 <= y <= 2^32 - 1,   |epsilon| < 2^-30.
+  1/x = y * 2^-s * (1 + eps),   2^31 <= y <= 2^32 - 1,   abs(eps) < 2^-30
 
 s is 95 - clz(x), so it lies in 32 to 95. The routine normalizes x, takes the
 seed and runs two Newton-Raphson steps on x_h. It takes at most 40 issue
