@@ -23,7 +23,7 @@ AXI4-Lite
   both waiting, they are served alternately, starting with the write after
   reset. The order of a read and a write issued together is therefore free,
   and the host must not rely on it.
-- A local read takes 3 cycles from the address handshake to ``rvalid``. A
+- A local access answers within 8 cycles of its address handshake. A
   forwarded access adds the unit's acknowledge delay.
 
 Interrupts

@@ -1,0 +1,202 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and who worked concrete cases through it. A second review of the plan
+added the cases S1 to S6. Each row gives the failing case, its severity, the
+fix that the design carries, and the test or run that covers it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Two channels fire in one coarse period with fine times 0.1 ns and
+       2.0 ns. A merge that emits them by (C, channel) makes the stream step
+       back 1.9 ns, and unequal latencies spread the disorder over
+       neighbouring periods.
+     - high
+     - A systolic insertion buffer after latency correction sorts on
+       corrected time and releases on a watermark. Channel latencies may
+       spread over at most 16 coarse periods.
+     - pending
+   * - R2
+     - After reset the host steps the time by about 1.8e9 s to reach UTC and
+       the grid is left behind, so a tick fires every cycle. An interval
+       change from 10 us to 1 s moves the grid 40 us off the receiver's
+       whole seconds.
+     - high
+     - The grid is anchored to whole seconds. Whole seconds (and whole
+       intervals) of a step move the time, the grid and the pulse targets
+       together. Intervals divide one second and change at a whole-second
+       tick. The correction tag comes from the grid time.
+     - pending
+   * - R3
+     - A live event just before the loopback return is taken as the sample,
+       and the return goes to the user as an event. A live event in the
+       window but outside the gate makes the return a second record.
+     - high
+     - The decision waits in the reorder buffer until the gate has closed.
+       One record in the gate is the sample, two or more go to the stream
+       with COLLIDE, records outside the gate are plain live records.
+     - pending
+   * - R4
+     - A calibration aborted at 30,000 hits leaves the bins full, so the next
+       2^16-hit run builds a table that spans 1.46 periods. A host swap
+       during a build is undone by the builder's toggle.
+     - high
+     - Bins are cleared at start, the total is checked against 2^K, t_c is
+       clamped to P_f and a failed check keeps the old table. Load and swap
+       are refused while calibrating or building. The builder sets the bank
+       bit instead of toggling it.
+     - pending
+   * - R5
+     - After a long outage the offset exceeds the tracking window and gate,
+       so holdover never ends. Stepping by the offset modulo the interval
+       puts a ToD that leads by 300 ns a whole interval ahead.
+     - high
+     - The residual is signed in (-I/2, I/2]. A lag is stepped forward and a
+       lead is slewed back. Window and gate widen per holdover epoch, and
+       holdover ends after G consistent pulses through acquisition.
+     - pending
+   * - R6
+     - With a cap of 0.7 x 2^30 and two members, B steps and is dropped. A's
+       excess can only go to B, so B keeps 30% or the weights sum to
+       0.7 x 2^30. With sigma_A >= sigma_B the step is pinned on A.
+     - high
+     - The cap is max(cap, ceil(2^30 / active)) over active members, dropped
+       members weigh 0 and the remainder goes to the largest weight below
+       its cap. While GNSS is valid the A-GNSS and B-GNSS innovations decide
+       which member stepped.
+     - pending
+   * - R7
+     - B's channel armed only from the tick to its first edge drops
+       loopback returns or takes them as B's edge. While B's channel
+       calibrates every record is CAL and no B edge reaches the phase unit.
+     - high
+     - B's channel is armed continuously, and routing picks the first
+       non-loopback B record at or after each tick, also while B
+       calibrates. B's loopback slot lies midway between B edges.
+     - pending
+   * - R8
+     - At a 10 us interval the whole-interval acquisition window closes after
+       the program must start, so some pulse phases are never seen.
+     - high
+     - The program starts at a fixed offset S after the tick, and a
+       configuration with S + 3,200 above the interval in cycles is refused.
+       The acquisition window ends before S (see S4).
+     - pending
+   * - R9
+     - With 2 ns receiver jitter at 10 us a 64-bit sum of squares saturates
+       in about 15 minutes, and separately scaled hat terms lose 0.5%.
+     - high
+     - 128-bit sums added in pieces, pairs counted only when all three
+       series are valid, one reciprocal per level, results as mantissa and
+       exponent.
+     - pending
+   * - R10
+     - The slew loop needs min(R, b) and R - b every cycle (about 2.6 ns at
+       the slow corner), and a bound up to INC/2 puts 0.7 ns of error into
+       fine times and pulse codes during a slew.
+     - high
+     - The program splits R into n x b plus a remainder, hardware counts n
+       down and picks INC from three registered values, and b is capped at
+       2^-12 of P.
+     - pending
+   * - R11
+     - Coarse dither does not change the code, a sequential fine sweep turns
+       table error into a slow disturbance, and a floored drift estimate
+       biases the latency, for about 4.3 ps rms against 4 ps.
+     - medium
+     - Bit-reversed fine codes, no coarse dither, drift with kb fraction
+       bits and rounding, live records advanced by half an epoch of drift,
+       gains ka = 2 to 3 with kb = 2 ka + 1.
+     - pending
+   * - R12
+     - P x 2^48 is not an integer, so one rate step changes the increment by
+       2 or 3 LSB instead of exactly 2^-48.
+     - low
+     - A mod-12 digit below 2^-48 ns makes P exactly 25 x 2^48 units and a
+       rate step exactly 25 units.
+     - pending
+   * - R13
+     - A pulse target in the last 4 ps of a period rounds to code 256 and
+       saturates, for up to 8 ps of error.
+     - low
+     - The cycle is chosen with T(C) <= target + P/512 < T(C+1), so the code
+       is 0 to 255 at nominal rate (see S5 for slews).
+     - pending
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A-B taken as C mod 48 jumps 33.3 ns at every wrap of the 32-bit
+       count, because 2^32 mod 48 = 16, and the jump is under the 50 ns
+       unwrap limit.
+     - high
+     - The residue comes from a modulo-48 counter kept beside C.
+     - pending
+   * - S2
+     - With I = 10 us and T = 0 when UTC is 0.3 s past a second, acquisition
+       sees a residual of zero and locks 30,000 intervals off UTC, and no
+       step of whole seconds plus a remainder below I can fix it.
+     - high
+     - A step carries whole seconds, whole intervals and a remainder. Whole
+       seconds and intervals move the time, the grid and the pulse targets
+       together.
+     - pending
+   * - S3
+     - With a 16-period latency on one channel and 15 channels each taking
+       hits at counts 0 and 8, the merge delivers 30 records while the
+       watermark stands still, and a buffer as deep as the hold span loses
+       nine of them.
+     - high
+     - The reorder buffer is as deep as the hold span plus the largest merge
+       backlog (4 x N_CH records), with an assertion that it never
+       overflows.
+     - pending
+   * - S4
+     - A GNSS pulse that arrives just before the program start S reaches the
+       reference unit after the program has started, and counts as early
+       in the next window, so the block never acquires from about 1.25% of
+       starting phases.
+     - high
+     - The acquisition window is [tick + S - D - I, tick + S - D), where D
+       covers the pipeline latency and the correction's delay.
+     - pending
+   * - S5
+     - During a forward slew at the bound T advances by P(1 + 2^-12) in a
+       cycle, so the rounded output code can reach 256 and wrap to 0, and
+       the pulse leaves a period early.
+     - medium
+     - The rounded code is clamped to 255, an error of at most 0.57 code
+       steps.
+     - pending
+   * - S6
+     - A pair is counted when the current epoch is valid, but its second
+       difference also uses two older samples. A missing GNSS pulse at
+       epoch 100 puts a 10 to 20 ns second difference into the sums at
+       epoch 101.
+     - high
+     - Each sample carries a validity bit, the ring is written at every due
+       epoch, and a pair counts only when all three series are valid at all
+       three sample times.
+     - pending
