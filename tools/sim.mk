@@ -15,6 +15,7 @@ COCOTB_ENV = \
     COCOTB_RESULTS_FILE=$(abspath $(RUN_DIR))/results.xml \
     COCOTB_RANDOM_SEED=$(SEED) \
     COCOTB_ANSI_OUTPUT=0 \
+    SKD_DEFINES="$(DEFINES)" \
     PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
     GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
     PYTHONPATH=$(abspath $(TEST_DIR)):$(abspath dv/lib):$(abspath dv/model) \
