@@ -13,3 +13,24 @@ bind skd_fifo skd_fifo_checker #(
     .m_data(m_data),
     .level(level)
 );
+
+bind skd_ram_1rw skd_ram_1rw_checker #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_skd_ram_1rw_checker (
+    .clk(clk),
+    .en(en),
+    .write(write),
+    .addr(addr)
+);
+
+bind skd_ram_1r1w skd_ram_1r1w_checker #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_skd_ram_1r1w_checker (
+    .clk(clk),
+    .wr_en(wr_en),
+    .wr_addr(wr_addr),
+    .rd_en(rd_en),
+    .rd_addr(rd_addr)
+);

@@ -7,21 +7,21 @@ module skd_fifo_checker #(
     input logic                   rst,
     input logic                   s_valid,
     input logic                   s_ready,
-    input logic [WIDTH-1:0]       s_data,
+    input logic [      WIDTH-1:0] s_data,
     input logic                   m_valid,
     input logic                   m_ready,
-    input logic [WIDTH-1:0]       m_data,
+    input logic [      WIDTH-1:0] m_data,
     input logic [$clog2(DEPTH):0] level
 );
 
     localparam ADDR_W = $clog2(DEPTH);
 
-    logic             push;
-    logic             pop;
-    logic [WIDTH-1:0] shadow [DEPTH];
+    logic              push;
+    logic              pop;
+    logic [ WIDTH-1:0] shadow[DEPTH];
     logic [ADDR_W-1:0] head;
     logic [ADDR_W-1:0] tail;
-    logic [ADDR_W:0]   count;
+    logic [  ADDR_W:0] count;
 
     assign push = s_valid && s_ready;
     assign pop  = m_valid && m_ready;
@@ -45,32 +45,33 @@ module skd_fifo_checker #(
     end
 
     // RESET
-    a_no_transfer_in_reset: assert property (
-        @(posedge clk) rst |-> !s_ready && !m_valid);
-    a_empty_after_reset: assert property (
-        @(posedge clk) rst |=> level == 0);
+    a_no_transfer_in_reset :
+    assert property (@(posedge clk) rst |-> !s_ready && !m_valid);
+    a_empty_after_reset :
+    assert property (@(posedge clk) rst |=> level == 0);
 
     // LEVEL
-    a_level_bound: assert property (
-        @(posedge clk) disable iff (rst) level <= DEPTH);
-    a_level_tracks: assert property (
-        @(posedge clk) disable iff (rst) level == count);
+    a_level_bound :
+    assert property (@(posedge clk) disable iff (rst) level <= DEPTH);
+    a_level_tracks :
+    assert property (@(posedge clk) disable iff (rst) level == count);
 
     // FULL AND EMPTY
-    a_no_push_when_full: assert property (
-        @(posedge clk) disable iff (rst) count == DEPTH |-> !s_ready);
-    a_no_pop_when_empty: assert property (
-        @(posedge clk) disable iff (rst) count == 0 |-> !m_valid);
-    a_ready_when_room: assert property (
-        @(posedge clk) disable iff (rst) count < DEPTH |-> s_ready);
-    a_valid_when_held: assert property (
-        @(posedge clk) disable iff (rst) count > 0 |-> m_valid);
+    a_no_push_when_full :
+    assert property (@(posedge clk) disable iff (rst) count == DEPTH |-> !s_ready);
+    a_no_pop_when_empty :
+    assert property (@(posedge clk) disable iff (rst) count == 0 |-> !m_valid);
+    a_ready_when_room :
+    assert property (@(posedge clk) disable iff (rst) count < DEPTH |-> s_ready);
+    a_valid_when_held :
+    assert property (@(posedge clk) disable iff (rst) count > 0 |-> m_valid);
 
     // DATA ORDER
-    a_head_data: assert property (
-        @(posedge clk) disable iff (rst) m_valid |-> m_data == shadow[head]);
-    a_hold_while_stalled: assert property (
-        @(posedge clk) disable iff (rst)
-        m_valid && !m_ready |=> m_valid && $stable(m_data));
+    a_head_data :
+    assert property (@(posedge clk) disable iff (rst) m_valid |-> m_data == shadow[head]);
+    a_hold_while_stalled :
+    assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+        m_data
+    ));
 
 endmodule

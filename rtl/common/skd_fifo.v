@@ -3,32 +3,32 @@ module skd_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 16
 ) (
-    input  wire                   clk,
-    input  wire                   rst,
+    input wire clk,
+    input wire rst,
 
-    input  wire                   s_valid,
-    output wire                   s_ready,
-    input  wire [WIDTH-1:0]       s_data,
+    input  wire             s_valid,
+    output wire             s_ready,
+    input  wire [WIDTH-1:0] s_data,
 
-    output wire                   m_valid,
-    input  wire                   m_ready,
-    output wire [WIDTH-1:0]       m_data,
+    output wire             m_valid,
+    input  wire             m_ready,
+    output wire [WIDTH-1:0] m_data,
 
     output wire [$clog2(DEPTH):0] level
 );
 
-    localparam ADDR_W  = $clog2(DEPTH);
+    localparam ADDR_W = $clog2(DEPTH);
     localparam LEVEL_W = ADDR_W + 1;
 
-    reg  [WIDTH-1:0]   storage   [0:DEPTH-1];
-    reg  [ADDR_W-1:0]  wr_ptr_reg;
-    reg  [ADDR_W-1:0]  rd_ptr_reg;
+    reg  [  WIDTH-1:0] storage                  [0:DEPTH-1];
+    reg  [ ADDR_W-1:0] wr_ptr_reg;
+    reg  [ ADDR_W-1:0] rd_ptr_reg;
     reg  [LEVEL_W-1:0] level_reg;
     reg                full_reg;
     reg                empty_reg;
 
-    wire push = s_valid & s_ready;
-    wire pop  = m_valid & m_ready;
+    wire               push = s_valid & s_ready;
+    wire               pop = m_valid & m_ready;
 
     // HANDSHAKES
     // Both sides are held off during reset so that no transfer is taken

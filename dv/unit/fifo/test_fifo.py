@@ -2,7 +2,7 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from testbench import reset, start_clock, start_watchdog
 
@@ -17,10 +17,12 @@ class FifoBench:
 
     async def start(self):
         dut = self.dut
-        start_clock(dut.clk)
         dut.s_valid.value = 0
         dut.s_data.value = 0
         dut.m_ready.value = 0
+        dut.rst.value = 1
+        await Timer(1, unit="ns")
+        start_clock(dut.clk)
         await reset(dut.clk, dut.rst)
 
     async def run(self, cycles, push_chance, pop_chance, reset_at=None):

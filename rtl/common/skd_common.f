@@ -1,0 +1,3 @@
+rtl/common/skd_fifo.v
+rtl/common/skd_ram_1rw.v
+rtl/common/skd_ram_1r1w.v
