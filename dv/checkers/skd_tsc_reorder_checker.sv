@@ -1,0 +1,110 @@
+// Bound checker for skd_tsc_reorder: sorted cells, order and no loss.
+module skd_tsc_reorder_checker #(
+    parameter DEPTH  = 8,
+    parameter KEY_W  = 32,
+    parameter CELL_W = 40,
+    parameter LEVEL_W = 4,
+    parameter GATE_BIT = 39
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               s_valid,
+    input logic [KEY_W-1:0]   s_key,
+    input logic [KEY_W-1:0]   watermark,
+    input logic [DEPTH-1:0]   valid_reg,
+    input logic [CELL_W-1:0]  cell_reg[DEPTH],
+    input logic [LEVEL_W-1:0] level_reg,
+    input logic [LEVEL_W-1:0] tag_count_reg,
+    input logic               pop,
+    input logic               forced_pop,
+    input logic               head_gate,
+    input logic               decide,
+    input logic               done_reg,
+    input logic               gate_active,
+    input logic               m_valid,
+    input logic [KEY_W-1:0]   m_key,
+    input logic               m_sample
+);
+
+  // The keys held lie within a quarter of the key range of the watermark,
+  // so the modular compare is exact.
+  localparam logic [KEY_W-1:0] SPAN = 1 << (KEY_W - 2);
+
+  function automatic logic at_or_before(logic [KEY_W-1:0] a, logic [KEY_W-1:0] b);
+    logic [KEY_W-1:0] difference;
+    difference = b - a;
+    return !difference[KEY_W-1];
+  endfunction
+
+  logic [DEPTH-1:0] sorted_pair;
+  int               gated;
+  always_comb begin
+    gated = 0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (valid_reg[i] && cell_reg[i][GATE_BIT]) gated++;
+      if (i + 1 < DEPTH) begin
+        sorted_pair[i] = !valid_reg[i+1] ||
+                         at_or_before(cell_reg[i][KEY_W-1:0], cell_reg[i+1][KEY_W-1:0]);
+      end else begin
+        sorted_pair[i] = 1'b1;
+      end
+    end
+  end
+
+  int held;
+  always_ff @(posedge clk) begin
+    if (rst) held <= 0;
+    else held <= held + int'(s_valid) - int'(pop);
+  end
+
+  logic [KEY_W-1:0] last_key;
+  logic             last_seen;
+  logic             last_forced;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_seen   <= 1'b0;
+      last_forced <= 1'b0;
+    end else begin
+      last_forced <= forced_pop;
+      if (m_valid) begin
+        last_key  <= m_key;
+        last_seen <= 1'b1;
+      end
+    end
+  end
+
+  logic [KEY_W-1:0] arrival_lead;
+  assign arrival_lead = s_key - watermark;
+
+  // BUFFER SHAPE
+  a_cells_sorted: assert property (@(posedge clk) disable iff (rst) &sorted_pair);
+  a_cells_contiguous: assert property (
+      @(posedge clk) disable iff (rst) (valid_reg & (valid_reg + 1'b1)) == '0);
+  a_level_counts_cells: assert property (
+      @(posedge clk) disable iff (rst) level_reg == $countones(valid_reg));
+  a_nothing_lost: assert property (
+      @(posedge clk) disable iff (rst) held == $countones(valid_reg));
+  a_tag_count: assert property (@(posedge clk) disable iff (rst) tag_count_reg == gated);
+
+  // NEVER OVERFLOWS, NEVER LATE
+  a_no_overflow: assert property (@(posedge clk) disable iff (rst) !forced_pop);
+  a_arrival_at_or_after_watermark: assert property (
+      @(posedge clk) disable iff (rst) s_valid |-> !arrival_lead[KEY_W-1]);
+  a_arrival_within_span: assert property (
+      @(posedge clk) disable iff (rst) s_valid |-> arrival_lead < SPAN);
+
+  // RELEASE
+  a_release_due: assert property (
+      @(posedge clk) disable iff (rst)
+      pop && !forced_pop |-> at_or_before(cell_reg[0][KEY_W-1:0], watermark));
+  a_gated_head_waits: assert property (
+      @(posedge clk) disable iff (rst) pop && head_gate |-> forced_pop);
+  a_release_order: assert property (
+      @(posedge clk) disable iff (rst)
+      m_valid && last_seen && !last_forced |-> at_or_before(last_key, m_key));
+  a_one_decision_per_gate: assert property (
+      @(posedge clk) disable iff (rst) decide |-> !done_reg && gate_active);
+  a_sample_after_decision: assert property (
+      @(posedge clk) disable iff (rst) m_valid && m_sample |-> $past(done_reg, 1));
+
+endmodule

@@ -1,0 +1,222 @@
+// Systolic insertion buffer sorted on the key, with watermark release.
+module skd_tsc_reorder #(
+    parameter DEPTH     = 112,
+    parameter KEY_W     = 32,
+    parameter PAYLOAD_W = 8
+) (
+    input wire clk,
+    input wire rst,
+
+    // ARRIVING RECORDS
+    input wire                 s_valid,
+    input wire [    KEY_W-1:0] s_key,
+    input wire [PAYLOAD_W-1:0] s_payload,
+    input wire                 s_gate,
+
+    input wire [KEY_W-1:0] watermark,
+
+    // LOOPBACK GATE
+    input wire             gate_active,
+    input wire [KEY_W-1:0] gate_end_key,
+
+    // RELEASED RECORDS
+    output wire                 m_valid,
+    output wire [    KEY_W-1:0] m_key,
+    output wire [PAYLOAD_W-1:0] m_payload,
+    output wire                 m_sample,
+    output wire                 m_collide,
+
+    // COLLIDE AND MISSING DECISIONS (a SAMPLE leaves with its record)
+    output wire       decision_valid,
+    output wire [1:0] decision_kind,
+
+    // STATUS
+    output wire [$clog2(DEPTH+1)-1:0] level,
+    output wire                       overflow,
+    output wire                       late,
+    output wire                       stray
+);
+
+  localparam LEVEL_W = $clog2(DEPTH + 1);
+  localparam KIND_SAMPLE = 2'd0;
+  localparam KIND_COLLIDE = 2'd1;
+  localparam KIND_MISSING = 2'd2;
+
+  // CELL WORD FIELDS
+  localparam KEY_LSB = 0;
+  localparam PAYLOAD_LSB = KEY_W;
+  localparam GATE_BIT = KEY_W + PAYLOAD_W;
+  localparam SAMPLE_BIT = GATE_BIT + 1;
+  localparam COLLIDE_BIT = GATE_BIT + 2;
+  localparam CELL_W = GATE_BIT + 3;
+
+  reg [  DEPTH-1:0] valid_reg;
+  reg [ CELL_W-1:0] cell_reg      [0:DEPTH-1];
+  reg [LEVEL_W-1:0] level_reg;
+  reg [LEVEL_W-1:0] tag_count_reg;
+  reg               done_reg;
+
+  // Modular compare: a is at or before b while b - a lies in [0, 2^(KEY_W-1)).
+  function at_or_before;
+    input [KEY_W-1:0] a;
+    input [KEY_W-1:0] b;
+    reg [KEY_W-1:0] difference;
+    begin
+      difference   = b - a;
+      at_or_before = ~difference[KEY_W-1];
+    end
+  endfunction
+
+  // INCOMING RECORD
+  wire tag_in = s_valid & s_gate & gate_active & ~done_reg;
+  wire [CELL_W-1:0] incoming = {2'b00, tag_in, s_payload, s_key};
+
+  // RELEASE
+  wire [CELL_W-1:0] head = cell_reg[0];
+  wire head_gate = head[GATE_BIT];
+  wire head_due = at_or_before(head[KEY_LSB+:KEY_W], watermark);
+  wire full = (level_reg == DEPTH[LEVEL_W-1:0]);
+  wire natural_pop = valid_reg[0] & head_due & ~head_gate;
+  wire forced_pop = full & s_valid & ~natural_pop;
+  wire pop = natural_pop | forced_pop;
+
+  // DECISION
+  // The gate is closed once the watermark lies strictly past its end, because
+  // a later record can still carry a key equal to the watermark.
+  wire decide = gate_active & ~done_reg & ~at_or_before(watermark, gate_end_key);
+  wire [LEVEL_W-1:0] tag_count = tag_count_reg + {{(LEVEL_W - 1) {1'b0}}, tag_in} - {{(LEVEL_W - 1) {1'b0}}, pop & head_gate};
+  wire one_tagged = (tag_count == 1);
+  wire many_tagged = (tag_count > 1);
+
+  // INSERT POSITION
+  // Cells are sorted, so "at or before the incoming key" is a thermometer
+  // code and each cell only looks at its neighbours.
+  wire [DEPTH:0] ahead;
+  assign ahead[DEPTH] = 1'b0;
+
+  genvar i;
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_compare
+      assign ahead[i] = valid_reg[i] & at_or_before(cell_reg[i][KEY_LSB+:KEY_W], s_key);
+    end
+  endgenerate
+
+  // CELL UPDATE
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_cell
+      wire              prev_ahead = (i == 0) ? 1'b1 : ahead[(i==0)?0 : i-1];
+      wire [CELL_W-1:0] prev_cell = (i == 0) ? incoming : cell_reg[(i==0)?0 : i-1];
+      wire              prev_valid = (i == 0) ? 1'b1 : valid_reg[(i==0)?0 : i-1];
+      wire [CELL_W-1:0] next_cell = (i == DEPTH - 1) ? incoming : cell_reg[(i==DEPTH-1)?i : i+1];
+      wire              next_valid = (i == DEPTH - 1) ? 1'b0 : valid_reg[(i==DEPTH-1)?i : i+1];
+      reg  [CELL_W-1:0] cell_next;
+      reg               valid_next;
+
+      always @(*) begin
+        cell_next  = cell_reg[i];
+        valid_next = valid_reg[i];
+        if (pop) begin
+          if (s_valid) begin
+            if (ahead[i+1]) begin
+              cell_next  = next_cell;
+              valid_next = next_valid;
+            end else if (ahead[i] || i == 0) begin
+              cell_next  = incoming;
+              valid_next = 1'b1;
+            end
+          end else begin
+            cell_next  = next_cell;
+            valid_next = next_valid;
+          end
+        end else if (s_valid && !ahead[i]) begin
+          if (prev_ahead) begin
+            cell_next  = incoming;
+            valid_next = 1'b1;
+          end else begin
+            cell_next  = prev_cell;
+            valid_next = prev_valid;
+          end
+        end
+
+        if (decide && cell_next[GATE_BIT]) begin
+          cell_next[GATE_BIT]    = 1'b0;
+          cell_next[SAMPLE_BIT]  = one_tagged;
+          cell_next[COLLIDE_BIT] = many_tagged;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          valid_reg[i] <= 1'b0;
+        end else begin
+          valid_reg[i] <= valid_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        cell_reg[i] <= cell_next;
+      end
+    end
+  endgenerate
+
+  // COUNTS AND DECISION STATE
+  always @(posedge clk) begin
+    if (rst) begin
+      level_reg     <= {LEVEL_W{1'b0}};
+      tag_count_reg <= {LEVEL_W{1'b0}};
+      done_reg      <= 1'b0;
+    end else begin
+      level_reg     <= level_reg + s_valid - pop;
+      tag_count_reg <= decide ? {LEVEL_W{1'b0}} : tag_count;
+      if (decide) begin
+        done_reg <= 1'b1;
+      end else if (!gate_active) begin
+        done_reg <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUT STAGE
+  reg              out_valid_reg;
+  reg [CELL_W-1:0] out_cell_reg;
+  reg              decision_valid_reg;
+  reg [       1:0] decision_kind_reg;
+  reg              overflow_reg;
+  reg              late_reg;
+  reg              stray_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg      <= 1'b0;
+      decision_valid_reg <= 1'b0;
+      decision_kind_reg  <= KIND_MISSING;
+      overflow_reg       <= 1'b0;
+      late_reg           <= 1'b0;
+      stray_reg          <= 1'b0;
+    end else begin
+      out_valid_reg      <= pop;
+      decision_valid_reg <= decide & ~one_tagged;
+      decision_kind_reg  <= many_tagged ? KIND_COLLIDE : (one_tagged ? KIND_SAMPLE : KIND_MISSING);
+      overflow_reg       <= forced_pop;
+      late_reg           <= s_valid & ~at_or_before(watermark, s_key);
+      stray_reg          <= s_valid & s_gate & ~tag_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_cell_reg <= head;
+  end
+
+  assign m_valid        = out_valid_reg;
+  assign m_key          = out_cell_reg[KEY_LSB+:KEY_W];
+  assign m_payload      = out_cell_reg[PAYLOAD_LSB+:PAYLOAD_W];
+  assign m_sample       = out_cell_reg[SAMPLE_BIT];
+  assign m_collide      = out_cell_reg[COLLIDE_BIT];
+  assign decision_valid = decision_valid_reg;
+  assign decision_kind  = decision_kind_reg;
+  assign level          = level_reg;
+  assign overflow       = overflow_reg;
+  assign late           = late_reg;
+  assign stray          = stray_reg;
+
+endmodule
