@@ -160,8 +160,9 @@ instruction             operation
 ======================= ================================================
 
 Pseudo-instructions: ``li rd, imm`` (``addi rd, r0, imm``), ``li64 rd, value``
-(``addi`` then ``lih``, 2 slots), ``mov rd, ra`` (``or rd, ra, r0``) and
-``neg rd, ra`` (``sub rd, r0, ra``).
+(``addi``, then two ``nop`` and ``lih`` unless the value fits a sign-extended
+``imm``, so 1 or 4 slots), ``mov rd, ra`` (``or rd, ra, r0``) and ``neg rd,
+ra`` (``sub rd, r0, ra``).
 
 Saturation
 ----------

@@ -1,0 +1,134 @@
+// Bound checker for skd_alu: run-length bound, port rules and pipeline invariants.
+module skd_alu_checker #(
+    parameter RUN_BOUND = 3000
+) (
+    input logic       clk,
+    input logic       rst,
+    input logic       program_start,
+    input logic       run,
+    input logic       run_done,
+    input logic       after_reset,
+    input logic       m_ls_rd,
+    input logic       m_ls_wr,
+    input logic       saturation,
+    input logic       overrun,
+    input logic       s_reg_req,
+    input logic       s_reg_ack,
+    input logic       issue_call,
+    input logic       issue_ret,
+    input logic [2:0] stack_ptr,
+    input logic       write_a_en,
+    input logic [5:0] write_a_addr,
+    input logic       write_l_en,
+    input logic [5:0] write_l_addr
+);
+
+  localparam STACK_DEPTH = 4;
+
+  // RUN LENGTH
+  // The checker counts the cycles of every run itself, from the cycle after
+  // the accepted start to the cycle in which the run ends.
+  int unsigned cycles;
+  int unsigned worst;
+  int unsigned runs;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cycles <= 0;
+    end else if (program_start && !run && !after_reset) begin
+      cycles <= 0;
+    end else if (run) begin
+      cycles <= cycles + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && run_done) begin
+      runs <= runs + 1;
+      if (cycles + 1 > worst) begin
+        worst <= cycles + 1;
+      end
+      assert (cycles + 1 <= RUN_BOUND)
+      else $error("skd_alu: run of %0d cycles exceeds the bound of %0d", cycles + 1, RUN_BOUND);
+    end
+  end
+
+  initial begin
+    worst = 0;
+    runs  = 0;
+  end
+
+  final begin
+    $display("skd_alu_checker: %0d runs, worst %0d cycles (bound %0d)", runs, worst, RUN_BOUND);
+  end
+
+  // PORTS
+  // The outputs are registered, so they are checked from the second cycle
+  // of the first reset on, and not in the random state before it.
+  logic reset_seen;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  initial reset_seen = 1'b0;
+
+  property no_transfer_in_reset;
+    @(posedge clk) reset_seen && ((rst && $past(
+        rst
+    )) || after_reset) |-> !m_ls_rd && !m_ls_wr && !s_reg_ack;
+  endproperty
+  assert property (no_transfer_in_reset)
+  else $error("skd_alu: transfer during or just after reset");
+
+  property one_transfer;
+    @(posedge clk) disable iff (rst) !(m_ls_rd && m_ls_wr);
+  endproperty
+  assert property (one_transfer)
+  else $error("skd_alu: load and store in one cycle");
+
+  property ack_follows_request;
+    @(posedge clk) disable iff (rst) s_reg_req && !after_reset |=> s_reg_ack;
+  endproperty
+  assert property (ack_follows_request)
+  else $error("skd_alu: register request without acknowledge");
+
+  property ack_only_after_request;
+    @(posedge clk) disable iff (rst) s_reg_ack |-> $past(
+        s_reg_req
+    );
+  endproperty
+  assert property (ack_only_after_request)
+  else $error("skd_alu: acknowledge without request");
+
+  property overrun_on_busy_start;
+    @(posedge clk) disable iff (rst) program_start && run && !after_reset |=> overrun;
+  endproperty
+  assert property (overrun_on_busy_start)
+  else $error("skd_alu: start during a run without overrun");
+
+  property overrun_only_on_busy_start;
+    @(posedge clk) disable iff (rst) overrun |-> $past(
+        program_start && run
+    );
+  endproperty
+  assert property (overrun_only_on_busy_start)
+  else $error("skd_alu: overrun without a start during a run");
+
+  // PIPELINE
+  property return_stack_bounds;
+    @(posedge clk) disable iff (rst)
+      !(issue_call && stack_ptr == STACK_DEPTH) && !(issue_ret && stack_ptr == 0);
+  endproperty
+  assert property (return_stack_bounds)
+  else $error("skd_alu: return stack overflow or underflow");
+
+  property one_write_per_register;
+    @(posedge clk) disable iff (rst) !(write_a_en && write_l_en && write_a_addr == write_l_addr);
+  endproperty
+  assert property (one_write_per_register)
+  else $error("skd_alu: two writes of r%0d in one cycle", write_a_addr);
+
+endmodule

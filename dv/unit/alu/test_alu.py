@@ -1,0 +1,301 @@
+import random
+from fractions import Fraction
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+import alu_programs
+from alu_model import AluModel, MASK, RUN_LIMIT, SAT_RECIP
+from testbench import reset, start_clock, start_watchdog
+
+REG_STATUS = 0x00
+REG_SAT_FLAGS = 0x04
+REG_OVERRUN_COUNT = 0x08
+REG_RUN_COUNT = 0x0C
+REG_LAST_CYCLES = 0x10
+REG_WORST_CYCLES = 0x14
+REG_TIMEOUT_COUNT = 0x18
+
+SELECT_OPS, SELECT_FLOW, SELECT_RECIP, SELECT_LOOP, SELECT_SPIN = range(5)
+
+PROGRAM = alu_programs.assemble()
+
+EDGES = [0, 1, MASK, 1 << 63, (1 << 63) - 1, 0xFFFFFFFF, 0x80000000, 0x7FFFFFFF,
+         1 << 32, (1 << 32) - 1 << 32, 2, 3]
+
+
+def operand(rng):
+    choice = rng.random()
+    if choice < 0.3:
+        return rng.choice(EDGES)
+    if choice < 0.5:
+        return rng.getrandbits(rng.randint(1, 40))
+    if choice < 0.6:
+        return (-rng.getrandbits(rng.randint(1, 40))) & MASK
+    return rng.getrandbits(64)
+
+
+class AluBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.memory = {}
+        self.stores = []
+        self.pending = []
+        self.in_reset_transfers = 0
+        self.saturation_pulses = 0
+        self.overrun_pulses = 0
+        self.model = AluModel(PROGRAM)
+
+    async def start(self):
+        dut = self.dut
+        start_clock(dut.clk)
+        dut.program_start.value = 0
+        dut.m_ls_rdata.value = 0
+        dut.s_reg_req.value = 0
+        dut.s_reg_write.value = 0
+        dut.s_reg_addr.value = 0
+        dut.s_reg_wdata.value = 0
+        await reset(dut.clk, dut.rst)
+        cocotb.start_soon(self.serve())
+
+    async def serve(self):
+        # Stand-in for the units: read data is driven in the second cycle
+        # after m_ls_rd and is zero otherwise.
+        dut = self.dut
+        after_reset = False
+        while True:
+            await FallingEdge(dut.clk)
+            in_reset = int(dut.rst.value)
+            rd = int(dut.m_ls_rd.value)
+            wr = int(dut.m_ls_wr.value)
+            if (in_reset or after_reset) and (rd or wr):
+                self.in_reset_transfers += 1
+            after_reset = bool(in_reset)
+            address = int(dut.m_ls_addr.value)
+            self.pending.append(self.memory.get(address, 0) if rd else None)
+            if wr:
+                data = int(dut.m_ls_wdata.value)
+                self.memory[address] = data
+                self.stores.append((address, data))
+            value = self.pending.pop(0) if len(self.pending) > 2 else None
+            dut.m_ls_rdata.value = 0 if value is None else value
+            self.saturation_pulses += int(dut.saturation.value)
+            self.overrun_pulses += int(dut.overrun.value)
+
+    async def access(self, address, write=False, data=0):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.s_reg_req.value = 1
+        dut.s_reg_write.value = int(write)
+        dut.s_reg_addr.value = address
+        dut.s_reg_wdata.value = data
+        await FallingEdge(dut.clk)
+        dut.s_reg_req.value = 0
+        for _ in range(16):
+            if int(dut.s_reg_ack.value):
+                return int(dut.s_reg_rdata.value), int(dut.s_reg_err.value)
+            await FallingEdge(dut.clk)
+        raise AssertionError(f"no acknowledge for register {address:#x}")
+
+    async def read(self, address):
+        value, error = await self.access(address)
+        assert not error, f"error reading {address:#x}"
+        return value
+
+    async def write(self, address, data):
+        _, error = await self.access(address, True, data)
+        assert not error, f"error writing {address:#x}"
+
+    async def pulse_start(self):
+        await FallingEdge(self.dut.clk)
+        self.dut.program_start.value = 1
+        await FallingEdge(self.dut.clk)
+        self.dut.program_start.value = 0
+
+    async def run(self, select, operands, check=True):
+        """One run: returns the model's stores and cycles after checking the design."""
+        self.memory[alu_programs.SELECT] = select
+        for index, value in enumerate(operands):
+            self.memory[alu_programs.OPERANDS + index] = value
+        expected_stores, cycles, ended = self.model.run(dict(self.memory))
+        self.stores = []
+        await self.pulse_start()
+        await ClockCycles(self.dut.clk, cycles + 6)
+        if check:
+            assert self.stores == expected_stores, self.describe(expected_stores)
+            status = await self.read(REG_STATUS)
+            assert status & 1 == 0, "still running"
+            assert await self.read(REG_LAST_CYCLES) == cycles
+        return expected_stores, cycles
+
+    def describe(self, expected):
+        for index, (got, want) in enumerate(zip(self.stores, expected)):
+            if got != want:
+                return f"store {index}: got {got[0]:#x}={got[1]:#x}, expected {want[0]:#x}={want[1]:#x}"
+        return f"{len(self.stores)} stores, expected {len(expected)}"
+
+
+async def make_bench(dut, cycles=400000):
+    bench = AluBench(dut)
+    start_watchdog(dut.clk, cycles)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def test_operations(dut):
+    """Every operation against Python integers, with the saturation flags."""
+    bench = await make_bench(dut)
+    rng = random.Random(1)
+    for _ in range(40):
+        operands = [operand(rng) for _ in range(8)]
+        bench.model.flags = 0
+        pulses = bench.saturation_pulses
+        await bench.run(SELECT_OPS, operands)
+        flags = await bench.read(REG_SAT_FLAGS)
+        assert flags == bench.model.flags, f"flags {flags:#x}, expected {bench.model.flags:#x}"
+        events = bench.saturation_pulses - pulses
+        assert (events > 0) == (flags != 0)
+        assert events <= bin(flags).count("1")
+        await bench.write(REG_SAT_FLAGS, flags)
+        assert await bench.read(REG_SAT_FLAGS) == 0
+
+
+@cocotb.test()
+async def test_control_flow(dut):
+    """Branches on zero, negative and positive values, and calls four deep."""
+    bench = await make_bench(dut)
+    values = [0, 1, MASK, 1 << 63, (1 << 63) - 1, 5]
+    for first in values:
+        for second in values[::2]:
+            await bench.run(SELECT_FLOW, [first, second, (first + second) & MASK])
+
+
+@cocotb.test()
+async def test_reciprocal(dut):
+    """The recip routine meets its error bound and matches the model."""
+    bench = await make_bench(dut)
+    rng = random.Random(2)
+    values = [1, 2, 3, MASK, 1 << 63, (1 << 63) - 1, 1 << 31, (1 << 32) - 1]
+    values += [rng.getrandbits(rng.randint(1, 64)) | 1 for _ in range(120)]
+    worst = 0.0
+    for value in values:
+        stores, _ = await bench.run(SELECT_RECIP, [value])
+        y, s = stores[0][1], stores[1][1]
+        assert (1 << 31) <= y <= (1 << 32) - 1
+        error = abs(Fraction(y * value, 1 << s) - 1)
+        worst = max(worst, float(error))
+        assert error < Fraction(1, 1 << 30), f"1/{value}: error {float(error):.3g}"
+    dut._log.info("reciprocal: worst relative error %.3g over %d values", worst, len(values))
+
+    bench.model.flags = 0
+    await bench.run(SELECT_RECIP, [0])
+    assert await bench.read(REG_SAT_FLAGS) & SAT_RECIP
+
+
+@cocotb.test()
+async def test_overrun_and_cycles(dut):
+    """A start during a run is dropped and counted; cycle counts are kept."""
+    bench = await make_bench(dut)
+    worst = 0
+    for count in (1, 5, 40):
+        _, cycles = await bench.run(SELECT_LOOP, [count])
+        worst = max(worst, cycles)
+    assert await bench.read(REG_WORST_CYCLES) == worst
+    assert await bench.read(REG_RUN_COUNT) == 3
+
+    # a start in the middle of a run, and one in the cycle that end issues
+    for offset in (10, None):
+        bench.memory[alu_programs.SELECT] = SELECT_LOOP
+        bench.memory[alu_programs.OPERANDS] = 20
+        expected, cycles, _ = bench.model.run(dict(bench.memory))
+        bench.stores = []
+        pulses = bench.overrun_pulses
+        await bench.pulse_start()
+        # the pulse was high in one cycle, the run counts from the next
+        wait = offset if offset is not None else cycles
+        await ClockCycles(dut.clk, wait - 1)
+        await FallingEdge(dut.clk)
+        dut.program_start.value = 1
+        await FallingEdge(dut.clk)
+        dut.program_start.value = 0
+        await ClockCycles(dut.clk, cycles + 10)
+        assert bench.overrun_pulses - pulses == 1
+        assert bench.stores == expected
+        assert await bench.read(REG_LAST_CYCLES) == cycles
+    assert await bench.read(REG_OVERRUN_COUNT) == 2
+    assert await bench.read(REG_STATUS) == 0b010
+    await bench.write(REG_STATUS, 0b010)
+    assert await bench.read(REG_STATUS) == 0
+    await bench.write(REG_OVERRUN_COUNT, 0)
+    assert await bench.read(REG_OVERRUN_COUNT) == 0
+
+    # a start in the cycle after end is a new run
+    _, cycles = await bench.run(SELECT_LOOP, [3])
+    bench.stores = []
+    await bench.pulse_start()
+    await ClockCycles(dut.clk, cycles)
+    await bench.pulse_start()
+    await ClockCycles(dut.clk, cycles + 10)
+    assert len(bench.stores) == 2
+    assert await bench.read(REG_OVERRUN_COUNT) == 0
+
+    await bench.write(REG_WORST_CYCLES, 0)
+    assert await bench.read(REG_WORST_CYCLES) == 0
+
+
+@cocotb.test()
+async def test_timeout(dut):
+    """A run that never ends is stopped at the cycle limit."""
+    bench = await make_bench(dut)
+    bench.memory[alu_programs.SELECT] = SELECT_SPIN
+    _, cycles, ended = bench.model.run(dict(bench.memory))
+    assert not ended and cycles == RUN_LIMIT
+    await bench.pulse_start()
+    await ClockCycles(dut.clk, RUN_LIMIT + 10)
+    assert await bench.read(REG_STATUS) == 0b100
+    assert await bench.read(REG_TIMEOUT_COUNT) == 1
+    assert await bench.read(REG_LAST_CYCLES) == RUN_LIMIT
+    await bench.run(SELECT_LOOP, [2])
+
+
+@cocotb.test()
+async def test_reset_mid_run(dut):
+    """Reset in a run, then a start and a register access just after it."""
+    bench = await make_bench(dut)
+    bench.memory[alu_programs.SELECT] = SELECT_LOOP
+    bench.memory[alu_programs.OPERANDS] = 50
+    await bench.pulse_start()
+    await ClockCycles(dut.clk, 37)
+    await FallingEdge(dut.clk)
+    dut.rst.value = 1
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    # first cycle after reset: both are ignored
+    dut.program_start.value = 1
+    dut.s_reg_req.value = 1
+    dut.s_reg_addr.value = REG_STATUS
+    await FallingEdge(dut.clk)
+    dut.program_start.value = 0
+    dut.s_reg_req.value = 0
+    for _ in range(4):
+        assert not int(dut.s_reg_ack.value)
+        await FallingEdge(dut.clk)
+    assert await bench.read(REG_STATUS) == 0
+    assert await bench.read(REG_RUN_COUNT) == 0
+    assert bench.in_reset_transfers == 0
+    await bench.run(SELECT_OPS, [3, 5, 7, 11, 13, 17, 19, 23])
+
+
+@cocotb.test()
+async def test_unmapped(dut):
+    """Unmapped offsets answer with an error."""
+    bench = await make_bench(dut)
+    for address in (0x01C, 0x020, 0x3FC):
+        _, error = await bench.access(address)
+        assert error
+        _, error = await bench.access(address, True, 1)
+        assert error
+    _, error = await bench.access(REG_LAST_CYCLES)
+    assert not error
