@@ -4,7 +4,7 @@ from collections import deque
 import numpy as np
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from dnl_model import (CODES, FINE_PS, LATENCY, PERIOD_FINE, PERIOD_PS, Interpolator,
                        build_table, linear_table, split_time, subtract_fine, time_units)
@@ -63,8 +63,17 @@ class DnlBench:
 
     async def start(self):
         start_clock(self.dut.clk)
+        cocotb.start_soon(self.watch(self.dut.cal_done, "done"))
+        cocotb.start_soon(self.watch(self.dut.cal_error, "error"))
         self.idle_inputs()
         await self.reset()
+
+    async def watch(self, signal, name):
+        # The pulse is seen at the next falling edge, in cycle self.cycle + 1.
+        while True:
+            await RisingEdge(signal)
+            if not self.in_reset:
+                self.events.append((name, self.cycle + 1))
 
     def idle_inputs(self):
         dut = self.dut
@@ -118,12 +127,6 @@ class DnlBench:
                 "fine": int(dut.m_fine_fine.value),
                 "uncal": int(dut.m_fine_uncal.value),
             })
-        if int(dut.cal_done.value):
-            self.events.append(("done", self.cycle))
-        if int(dut.cal_error.value):
-            self.events.append(("error", self.cycle))
-        if int(dut.cal_done.value) and int(dut.cal_error.value):
-            raise AssertionError("cal_done and cal_error in one cycle")
         sel = int(dut.fe_cal_sel.value)
         active = int(dut.cal_active.value)
         assert sel & ~active == 0, "fe_cal_sel without cal_active"
@@ -251,24 +254,38 @@ def random_time():
                       random.getrandbits(16))
 
 
-async def run_hits(bench, channel, codes, spacing=2):
-    """Sends hits of one channel, one every `spacing` cycles."""
-    for code in codes:
-        bench.hits.append((channel, int(code)))
+async def run_hits(bench, hits, spacing=2):
+    """Sends (channel, code) hits one every `spacing` cycles.
+
+    Only the hit inputs are touched here, so no record or register access
+    may be open while it runs.
+    """
+    dut = bench.dut
+    valid = dut.s_hit_valid
+    channel_in = dut.s_hit_channel
+    code_in = dut.s_hit_code
+    edge = FallingEdge(dut.clk)
+    for channel, code in hits:
+        await edge
+        valid.value = 1
+        channel_in.value = int(channel)
+        code_in.value = int(code)
         for _ in range(spacing - 1):
-            bench.hits.append(None) if False else None
-        await bench.step()
-        for _ in range(spacing - 1):
-            await bench.step()
+            await edge
+            valid.value = 0
+        bench.cycle += spacing
+    await edge
+    valid.value = 0
+    bench.cycle += 1
 
 
-async def wait_event(bench, kind, limit):
-    start = len(bench.events)
+async def wait_event(bench, kind, limit, start=None):
+    start = len(bench.events) if start is None else start
     for _ in range(limit):
-        await bench.step()
         for name, cycle in bench.events[start:]:
             if name == kind:
                 return cycle
+        await bench.step()
         if any(name != kind for name, _ in bench.events[start:]):
             raise AssertionError(f"unexpected event {bench.events[start:]}")
     raise AssertionError(f"no {kind} within {limit} cycles")
@@ -285,16 +302,20 @@ async def read_table(bench, ch):
     return values
 
 
-async def calibrate(bench, ch, interp, k, m=1, rng=None, spacing=2):
+async def wait_counting(bench, ch):
+    for _ in range(2000):
+        await bench.step()
+        if bench.last_cal_sel >> ch & 1:
+            return
+    raise AssertionError("fe_cal_sel never rose")
+
+
+async def calibrate(bench, ch, interp, k, m=1, rng=None, during_build=None):
     """Full calibration of one channel from uniform B phases."""
     rng = rng or np.random.default_rng(ch)
     await bench.configure(k, m)
     await bench.start_cal(1 << ch)
-    for _ in range(2000):
-        await bench.step()
-        if bench.last_cal_sel >> ch & 1:
-            break
-    assert bench.last_cal_sel >> ch & 1, "fe_cal_sel never rose"
+    await wait_counting(bench, ch)
     total = (1 << k) * m
     delays = rng.uniform(0.0, PERIOD_PS, total)
     codes = interp.codes(delays)
@@ -302,8 +323,11 @@ async def calibrate(bench, ch, interp, k, m=1, rng=None, spacing=2):
     bins = np.bincount(taken, minlength=CODES).tolist()
     table = build_table(bins, k)
     bench.note_build(ch, table)
-    await run_hits(bench, ch, codes, spacing)
-    cycle = await wait_event(bench, "done", 4000)
+    first_event = len(bench.events)
+    await run_hits(bench, [(ch, code) for code in codes])
+    if during_build is not None:
+        await during_build()
+    cycle = await wait_event(bench, "done", 4000, first_event)
     bench.apply_done(ch, cycle)
     return table, bins
 
@@ -343,14 +367,56 @@ async def drain_stamps(bench):
     await bench.idle(LATENCY + 2)
 
 
+async def reset_with_first_cycle_access(bench):
+    """Reset, then a register request and a record in the first cycle after it."""
+    dut = bench.dut
+    await bench.reset()
+    dut.s_reg_req.value = 1
+    dut.s_reg_write.value = 1
+    dut.s_reg_addr.value = CAL_START
+    dut.s_reg_wdata.value = 1
+    dut.s_stamp_valid.value = 1
+    dut.s_stamp_channel.value = 0
+    dut.s_stamp_code.value = 9
+    dut.s_stamp_time.value = random_time()
+    bench.ack = {"cycle": bench.cycle, "result": None}
+    while bench.ack["result"] is None:
+        await bench.step()
+    _, err, _ = bench.ack["result"]
+    bench.ack = None
+    assert err == 1, "request in the first cycle after reset was taken"
+    await bench.idle(LATENCY + 2)
+    assert not bench.outputs, "record in the first cycle after reset was taken"
+    assert await bench.read(CALIBRATING) == 0
+
+
 @cocotb.test()
-async def calibration_accuracy(dut):
-    """2^16 hits, then the event-time error against true time."""
+async def reset_mid_calibration_then_accuracy(dut):
+    """Reset in mid-calibration, then 2^16 hits and the error against true time."""
     start_watchdog(dut.clk, 400000)
     bench = DnlBench(dut)
     await bench.start()
     interp = Interpolator(seed=11)
     ch = bench.n_ch - 1
+
+    # Reset with hits and records in flight
+    await bench.configure(16, 1)
+    await bench.start_cal(1 << ch)
+    await wait_counting(bench, ch)
+    codes = interp.codes(np.random.default_rng(3).uniform(0.0, PERIOD_PS, 20000))
+    await run_hits(bench, [(ch, code) for code in codes[:19990]])
+    for code in codes[19990:]:
+        bench.hits.append((ch, int(code)))
+        bench.queue_stamp(ch, int(code), random_time())
+    await bench.step()
+    await bench.step()
+    bench.sent.pop("stamps", None)
+    bench.outputs = []
+    await reset_with_first_cycle_access(bench)
+    assert await bench.read(UNCAL) == (1 << bench.n_ch) - 1
+    assert await bench.read(HIT_COUNT + 4 * ch) == 0
+    assert int(dut.fe_cal_sel.value) == 0 and int(dut.cal_active.value) == 0
+    assert not bench.events
     table, bins = await calibrate(bench, ch, interp, 16)
     assert table is not None
     assert await bench.read(HIT_COUNT + 4 * ch) == 1 << 16
@@ -389,3 +455,213 @@ async def calibration_accuracy(dut):
     assert worst <= 1.5 * widest, f"max error {worst:.3f} ps"
     monotonic = all(a <= b for a, b in zip(table, table[1:]))
     assert monotonic and table[-1] <= PERIOD_FINE
+
+
+@cocotb.test()
+async def abort_then_full_run(dut):
+    """An aborted run leaves the old table, and the next run starts from clear bins."""
+    start_watchdog(dut.clk, 400000)
+    bench = DnlBench(dut)
+    await bench.start()
+    interp = Interpolator(seed=21)
+    ch = 1
+    await bench.configure(16, 1)
+    await bench.start_cal(1 << ch)
+    await wait_counting(bench, ch)
+    codes = interp.codes(np.random.default_rng(8).uniform(0.0, PERIOD_PS, 30000))
+    await run_hits(bench, [(ch, code) for code in codes])
+    assert await bench.read(HIT_COUNT + 4 * ch) == 30000
+
+    # A second start of a calibrating channel is refused
+    await bench.start_cal((1 << ch) | 1)
+    assert await bench.read(ERROR) == E_START
+    await bench.write(ERROR, E_START)
+    assert await bench.read(ERROR) == 0
+    assert await bench.read(CALIBRATING) == 1 << ch
+
+    await bench.write(CAL_ABORT, 1 << ch)
+    assert await bench.read(CALIBRATING) == 0
+    assert int(dut.fe_cal_sel.value) == 0 and int(dut.cal_active.value) == 0
+    assert await bench.read(UNCAL) >> ch & 1
+    for code in range(0, CODES, 5):
+        bench.queue_stamp(ch, code, random_time())
+    await drain_stamps(bench)
+    bench.check_records()
+
+    # Full run with load and swap attempted while the table is built
+    async def refused_during_build():
+        await bench.write(TABLE_CHANNEL, ch)
+        assert await bench.read(BUILDING) == 1 << ch
+        await bench.write(TABLE_DATA, 1234)
+        await bench.write(TABLE_SWAP, 0)
+        await bench.start_cal(1 << ch)
+        assert await bench.read(ERROR) == E_LOAD | E_SWAP | E_START
+        assert await bench.read(BANK) == 0
+
+    table, _ = await calibrate(bench, ch, interp, 16, rng=np.random.default_rng(9),
+                               during_build=refused_during_build)
+    assert table is not None
+    assert await read_table(bench, ch) == table
+    assert await bench.read(BANK) == 1 << ch
+    assert await bench.read(CALIBRATED) == 1 << ch
+    for _ in range(600):
+        bench.queue_stamp(ch, random.randrange(CODES), random_time())
+    await drain_stamps(bench)
+    assert bench.check_records() == 600
+
+
+@cocotb.test()
+async def host_load_and_swap(dut):
+    """Load into the inactive bank, swap it in, and swap under a record stream."""
+    start_watchdog(dut.clk, 60000)
+    bench = DnlBench(dut)
+    await bench.start()
+    ch = 2
+    first = sorted(random.randrange(PERIOD_FINE + 1) for _ in range(CODES))
+    second = sorted(random.randrange(PERIOD_FINE + 1) for _ in range(CODES))
+
+    await bench.write(TABLE_CHANNEL, 31, expect_err=1)
+    await bench.write(TABLE_CHANNEL, bench.n_ch, expect_err=1)
+    await bench.write(TABLE_CHANNEL, ch)
+    assert await bench.read(TABLE_CHANNEL) == ch
+    await bench.write(TABLE_CODE, 0)
+    for value in first:
+        await bench.write(TABLE_DATA, value)
+    assert await bench.read(TABLE_CODE) == 0
+    # The channel still reads the linear table until the swap
+    assert await read_table(bench, ch) == linear_table()
+    ack = await bench.write(TABLE_SWAP, 0)
+    bench.tables[ch].append((ack, first))
+    assert await bench.read(BANK) == 1 << ch
+    assert not await bench.read(UNCAL) >> ch & 1
+    assert await read_table(bench, ch) == first
+
+    # Second table under a record stream on every cycle
+    await bench.write(TABLE_CODE, 0)
+    for value in second:
+        await bench.write(TABLE_DATA, value)
+    for _ in range(400):
+        bench.queue_stamp(ch, random.randrange(CODES), random_time())
+    for _ in range(40):
+        await bench.step()
+    ack = await bench.write(TABLE_SWAP, 0)
+    bench.tables[ch].append((ack, second))
+    await drain_stamps(bench)
+    assert bench.check_records() == 400
+    assert await bench.read(BANK) == 0
+    assert await read_table(bench, ch) == second
+
+    # Swap back and forth between records
+    for _ in range(6):
+        for _ in range(50):
+            bench.queue_stamp(ch, random.randrange(CODES), random_time())
+        for _ in range(random.randrange(3, 20)):
+            await bench.step()
+        ack = await bench.write(TABLE_SWAP, 0)
+        previous = bench.table_at(ch, ack - 1)
+        bench.tables[ch].append((ack, first if previous is second else second))
+    await drain_stamps(bench)
+    assert bench.check_records() == 300
+
+
+@cocotb.test()
+async def registers_and_errors(dut):
+    """Configuration checks, unmapped offsets, prescaler, drops and counters."""
+    start_watchdog(dut.clk, 40000)
+    bench = DnlBench(dut)
+    await bench.start()
+    assert await bench.read(CAL_CONFIG) == 16 | (1 << 16)
+    await bench.read(0x3FC, expect_err=1)
+    await bench.read(0x002, expect_err=1)
+    await bench.read(HIT_COUNT + 4 * bench.n_ch, expect_err=1)
+    await bench.write(0x100, 5, expect_err=1)
+    for k, m in ((15, 1), (21, 1), (16, 0), (16, 257)):
+        await bench.configure(k, m)
+        assert await bench.read(ERROR) == E_CONFIG
+        await bench.write(ERROR, 0xFF)
+    assert await bench.read(CAL_CONFIG) == 16 | (1 << 16)
+    await bench.configure(20, 256)
+    assert await bench.read(CAL_CONFIG) == 20 | (256 << 16)
+    assert await bench.read(ERROR) == 0
+
+    # Prescaler: every M-th hit counts
+    await bench.configure(16, 3)
+    await bench.start_cal(1 << 3)
+    await wait_counting(bench, 3)
+    await run_hits(bench, [(3, 7)] * 31 + [(4, 7)] * 5)
+    assert await bench.read(HIT_COUNT + 4 * 3) == 10
+    assert await bench.read(HIT_COUNT + 4 * 4) == 0
+
+    # A burst on every cycle overflows the queue
+    await bench.configure(16, 1)
+    await bench.start_cal(1 << 0)
+    await wait_counting(bench, 0)
+    await run_hits(bench, [(0, 5)] * 60, spacing=1)
+    await bench.idle(60)
+    counted = await bench.read(HIT_COUNT)
+    drops = await bench.read(DROP_COUNT)
+    assert drops > 0 and counted + drops == 60, (counted, drops)
+    assert await bench.read(ERROR) == E_HIT_DROP
+    await bench.write(DROP_COUNT, 0)
+    assert await bench.read(DROP_COUNT) == 0
+    assert await bench.read(CALIBRATING) == (1 << 3) | 1
+    await bench.write(CAL_ABORT, (1 << 3) | 1)
+    assert await bench.read(CALIBRATING) == 0
+    assert await bench.read(DONE_COUNT) == 0
+
+
+@cocotb.test()
+async def check_failure_and_build_order(dut):
+    """Corrupt bin totals fail the check and keep the old table.
+
+    The hit counters are forced close to 2^K through the simulator so that
+    two channels finish with far fewer than 2^K hits in their bins. This is
+    the only way to reach the check failure, which cannot happen with a
+    healthy histogram.
+    """
+    start_watchdog(dut.clk, 60000)
+    bench = DnlBench(dut)
+    await bench.start()
+    ch_a, ch_b = 0, 3
+    old = sorted(random.randrange(PERIOD_FINE + 1) for _ in range(CODES))
+    await bench.write(TABLE_CHANNEL, ch_a)
+    await bench.write(TABLE_CODE, 0)
+    for value in old:
+        await bench.write(TABLE_DATA, value)
+    ack = await bench.write(TABLE_SWAP, 0)
+    bench.tables[ch_a].append((ack, old))
+
+    await bench.configure(16, 1)
+    await bench.start_cal((1 << ch_a) | (1 << ch_b))
+    await wait_counting(bench, ch_b)
+    await wait_counting(bench, ch_a)
+    await run_hits(bench, [(ch_a, 10), (ch_b, 20)] * 4)
+    await bench.idle(4)
+    for ch in (ch_a, ch_b):
+        counter = getattr(dut.u_ctrl.g_channel[ch], "count_reg")
+        counter.value = (1 << 16) - 2
+    await bench.step()
+    await run_hits(bench, [(ch_a, 11), (ch_b, 21), (ch_a, 12), (ch_b, 22)])
+    building_seen = set()
+    first_event = len(bench.events)
+    for _ in range(3000):
+        await bench.step()
+        building = int(dut.u_ctrl.building.value)
+        assert building & (building - 1) == 0, "two builds at once"
+        if building:
+            building_seen.add(building)
+        if len([e for e in bench.events[first_event:] if e[0] == "error"]) == 2:
+            break
+    errors = [e for e in bench.events[first_event:] if e[0] == "error"]
+    assert len(errors) == 2 and errors[0][1] != errors[1][1], bench.events
+    assert building_seen == {1 << ch_a, 1 << ch_b}
+    assert await bench.read(ERROR) == E_CHECK
+    assert await bench.read(FAIL_COUNT) == 2
+    assert await bench.read(CALIBRATED) == 0
+    assert await bench.read(BANK) == 1 << ch_a
+    assert (await bench.read(UNCAL)) >> ch_b & 1
+    assert await read_table(bench, ch_a) == old
+    for _ in range(200):
+        bench.queue_stamp(random.choice((ch_a, ch_b)), random.randrange(CODES), random_time())
+    await drain_stamps(bench)
+    assert bench.check_records() == 200
