@@ -1,4 +1,5 @@
 # Lint, test and build targets of the Skiddaw-GNSSDO block.
+SHELL        := bash
 BUILD        := build
 KNOWN_ISSUES := doc/known_issues.rst
 MODE         ?= sim
@@ -9,7 +10,25 @@ UNIT_SUITES := $(sort $(patsubst dv/unit/%/suite.mk,%,$(wildcard dv/unit/*/suite
 TOP_SUITES  := $(sort $(patsubst dv/top/%/suite.mk,%,$(wildcard dv/top/*/suite.mk)))
 SUITES      := $(addprefix unit-,$(UNIT_SUITES)) $(addprefix top-,$(TOP_SUITES))
 
-.PHONY: help test coverage lint elab mutants suite run-one
+.PHONY: help test coverage lint elab mutants suite run-one lint-files
+
+# BUILDS
+DESIGN_TOP    := skd_gnssdo
+DESIGN_FILES  := rtl/skd_gnssdo.f
+MACRO_FILES   := rtl/macros/skd_macros.f
+MACRO_DEFINE  := SKD_RAM_MACROS
+BUILDS        := large small
+BUILD_large   := N_IN=16 N_OUT=8 N_TAU=17
+BUILD_small   := N_IN=4 N_OUT=2 N_TAU=11
+
+# LIBRARY BLOCKS
+# The shared blocks are also linted on their own, at sizes that tile the
+# macros in both directions.
+LIBRARY_FILES := rtl/common/skd_common.f
+LIBRARY_TOPS  := skd_fifo skd_ram_1rw skd_ram_1r1w
+LIBRARY_PARAMS_skd_fifo     := WIDTH=8 DEPTH=16
+LIBRARY_PARAMS_skd_ram_1rw  := DEPTH=4608 WIDTH=80 ADDR_W=13
+LIBRARY_PARAMS_skd_ram_1r1w := DEPTH=300 WIDTH=100 ADDR_W=9
 
 help:
 	@echo "targets: test coverage lint elab mutants unit-NAME top-NAME"
@@ -34,6 +53,18 @@ coverage:
 	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=cov
 	@$(PYTHON) dv/results.py total --dir $(BUILD)/cov $(SUITES)
 	+@$(MAKE) --no-print-directory coverage-report
+
+# Every committed RTL file is in the design's file list, and every file
+# there exists.
+lint-files:
+	@listed=$$(cat $(DESIGN_FILES) $$(sed -n 's/^-f //p' $(DESIGN_FILES)) \
+	    | grep -v -e '^[-+]' -e '^//' -e '^$$' | sort -u); \
+	tracked=$$(git ls-files 'rtl/*.v' | grep -v '^rtl/macros/' | sort); \
+	unlisted=$$(comm -13 <(echo "$$listed") <(echo "$$tracked")); \
+	absent=$$(for file in $$listed; do test -f $$file || echo $$file; done); \
+	test -z "$$unlisted" || echo "not in $(DESIGN_FILES): $$unlisted"; \
+	test -z "$$absent" || echo "listed but absent: $$absent"; \
+	test -z "$$unlisted$$absent"
 
 ifdef SUITE_DIR
 TOPLEVEL     :=

@@ -62,12 +62,12 @@ module skd_fifo #(
             end
             if (push & ~pop) begin
                 level_reg <= level_reg + 1'b1;
-                full_reg  <= (level_reg == DEPTH - 1);
+                full_reg  <= (level_reg == {1'b0, {ADDR_W{1'b1}}});
                 empty_reg <= 1'b0;
             end else if (pop & ~push) begin
                 level_reg <= level_reg - 1'b1;
                 full_reg  <= 1'b0;
-                empty_reg <= (level_reg == 1);
+                empty_reg <= (level_reg == {{ADDR_W{1'b0}}, 1'b1});
             end
         end
     end

@@ -106,7 +106,7 @@ module skd_ram_1r1w #(
             wire [ROW_W-1:0] wr_row = (ROWS > 1) ? wr_addr_wide[ADDR_PAD-1:MACRO_AW] : {ROW_W{1'b0}};
             wire [ROW_W-1:0] rd_row = (ROWS > 1) ? rd_addr_wide[ADDR_PAD-1:MACRO_AW] : {ROW_W{1'b0}};
             wire [ROW_BITS-1:0] wr_data_wide = {{(ROW_BITS - WIDTH) {1'b0}}, wr_data};
-            wire [ROWS*ROW_BITS-1:0] tile_rdata;
+            wire [(1<<ROW_W)*ROW_BITS-1:0] tile_rdata;
 
             reg [ROW_W-1:0] row_reg;
             reg read_reg;
@@ -119,6 +119,12 @@ module skd_ram_1r1w #(
             end else begin : g_addr_cut
                 assign wr_addr_wide = wr_addr[ADDR_PAD-1:0];
                 assign rd_addr_wide = rd_addr[ADDR_PAD-1:0];
+            end
+
+            // Rows past the last macro row read as zero, so that the row
+            // select never indexes past the end of the vector.
+            if ((1 << ROW_W) > ROWS) begin : g_row_pad
+                assign tile_rdata[(1<<ROW_W)*ROW_BITS-1:ROWS*ROW_BITS] = {((1 << ROW_W) - ROWS) * ROW_BITS{1'b0}};
             end
 
             // TILES

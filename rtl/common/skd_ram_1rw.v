@@ -105,7 +105,7 @@ module skd_ram_1rw #(
             wire [MACRO_AW-1:0] tile_addr = addr_wide[MACRO_AW-1:0];
             wire [ROW_W-1:0] row = (ROWS > 1) ? addr_wide[ADDR_PAD-1:MACRO_AW] : {ROW_W{1'b0}};
             wire [ROW_BITS-1:0] wdata_wide = {{(ROW_BITS - WIDTH) {1'b0}}, wdata};
-            wire [ROWS*ROW_BITS-1:0] tile_rdata;
+            wire [(1<<ROW_W)*ROW_BITS-1:0] tile_rdata;
 
             reg [ROW_W-1:0] row_reg;
             reg read_reg;
@@ -116,6 +116,12 @@ module skd_ram_1rw #(
                 assign addr_wide = {{(ADDR_PAD - ADDR_W) {1'b0}}, addr};
             end else begin : g_addr_cut
                 assign addr_wide = addr[ADDR_PAD-1:0];
+            end
+
+            // Rows past the last macro row read as zero, so that the row
+            // select never indexes past the end of the vector.
+            if ((1 << ROW_W) > ROWS) begin : g_row_pad
+                assign tile_rdata[(1<<ROW_W)*ROW_BITS-1:ROWS*ROW_BITS] = {((1 << ROW_W) - ROWS) * ROW_BITS{1'b0}};
             end
 
             // TILES

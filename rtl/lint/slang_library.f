@@ -1,0 +1,2 @@
+// The library blocks are linted on their own, where no parent uses them.
+-Wno-unused-def

@@ -1,0 +1,50 @@
++incdir+rtl/include
++incdir+rtl/alu
+-f rtl/common/skd_common.f
+rtl/tsc/skd_tsc.v
+rtl/tsc/skd_tsc_capture.v
+rtl/tsc/skd_tsc_key.v
+rtl/tsc/skd_tsc_merge.v
+rtl/tsc/skd_tsc_regs.v
+rtl/tsc/skd_tsc_reorder.v
+rtl/tsc/skd_tsc_route.v
+rtl/tsc/skd_tsc_watermark.v
+rtl/dnl/skd_dnl.v
+rtl/dnl/skd_dnl_build.v
+rtl/dnl/skd_dnl_ctrl.v
+rtl/dnl/skd_dnl_fine.v
+rtl/dnl/skd_dnl_hist.v
+rtl/dnl/skd_dnl_table.v
+rtl/lbk/skd_lbk.v
+rtl/lbk/skd_lbk_corr.v
+rtl/lbk/skd_lbk_regs.v
+rtl/lbk/skd_lbk_sched.v
+rtl/lbk/skd_lbk_track.v
+rtl/tod/skd_tod_counter.v
+rtl/tod/skd_tod_div12.v
+rtl/tod/skd_tod_grid.v
+rtl/tod/skd_tod_inc.v
+rtl/tod/skd_tod_offset.v
+rtl/gref/skd_gref.v
+rtl/gref/skd_gref_add.v
+rtl/gref/skd_gref_corr.v
+rtl/gref/skd_gref_decide.v
+rtl/gref/skd_gref_regs.v
+rtl/gref/skd_gref_time_diff.v
+rtl/pm/skd_pm.v
+rtl/pm/skd_pm_div3.v
+rtl/alu/skd_alu.v
+rtl/alu/skd_alu_exec.v
+rtl/alu/skd_alu_mul.v
+rtl/alu/skd_alu_regfile.v
+rtl/alu/skd_alu_seed.v
+rtl/avar/skd_avar.v
+rtl/avar/skd_avar_host.v
+rtl/avar/skd_avar_sched.v
+rtl/ens/skd_ens.v
+rtl/ens/skd_ens_check.v
+rtl/ens/skd_ens_host.v
+rtl/csr/skd_csr.v
+rtl/csr/skd_csr_axil.v
+rtl/csr/skd_csr_stream.v
+rtl/top/skd_gnssdo.v
