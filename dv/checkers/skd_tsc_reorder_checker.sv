@@ -88,10 +88,14 @@ module skd_tsc_reorder_checker #(
 
   // NEVER OVERFLOWS, NEVER LATE
   a_no_overflow: assert property (@(posedge clk) disable iff (rst) !forced_pop);
+  // A testbench that drives late records on purpose defines
+  // SKD_TSC_LATE_RECORDS to check the unit's own LATE status instead.
+`ifndef SKD_TSC_LATE_RECORDS
   a_arrival_at_or_after_watermark: assert property (
       @(posedge clk) disable iff (rst) s_valid |-> !arrival_lead[KEY_W-1]);
   a_arrival_within_span: assert property (
       @(posedge clk) disable iff (rst) s_valid |-> arrival_lead < SPAN);
+`endif
 
   // RELEASE
   a_release_due: assert property (

@@ -183,12 +183,14 @@ module skd_tsc #(
 
   // ARRIVAL STAGE
   // Corrected records are taken in from the first cycle after the one that
-  // follows reset, like every other input of the unit.
+  // follows reset, like every other input of the unit. The gate state is
+  // registered with them so that the gate end and its key change together.
   reg                  settled_reg;
   reg                  arrive_reg;
   reg  [PAYLOAD_W-1:0] arrive_payload_reg;
   reg  [    KEY_W-1:0] arrive_key_reg;
   reg                  arrive_gate_reg;
+  reg                  gate_active_reg;
   reg  [    KEY_W-1:0] gate_end_key_reg;
   wire [    KEY_W-1:0] corr_key;
   wire [    KEY_W-1:0] gate_end_key;
@@ -216,11 +218,13 @@ module skd_tsc #(
 
   always @(posedge clk) begin
     if (rst) begin
-      settled_reg <= 1'b0;
-      arrive_reg  <= 1'b0;
+      settled_reg     <= 1'b0;
+      arrive_reg      <= 1'b0;
+      gate_active_reg <= 1'b0;
     end else begin
-      settled_reg <= 1'b1;
-      arrive_reg  <= s_corr_valid & settled_reg;
+      settled_reg     <= 1'b1;
+      arrive_reg      <= s_corr_valid & settled_reg;
+      gate_active_reg <= gate_active & settled_reg;
     end
   end
 
@@ -277,7 +281,7 @@ module skd_tsc #(
       .s_payload     (arrive_payload_reg),
       .s_gate        (arrive_gate_reg),
       .watermark     (watermark),
-      .gate_active   (gate_active),
+      .gate_active   (gate_active_reg),
       .gate_end_key  (gate_end_key_reg),
       .m_valid       (release_valid),
       .m_key         (release_key),

@@ -4,11 +4,19 @@ SOURCES  := rtl/common/skd_fifo.v rtl/tsc/skd_tsc_key.v rtl/tsc/skd_tsc_capture.
             rtl/tsc/skd_tsc_route.v rtl/tsc/skd_tsc_regs.v rtl/tsc/skd_tsc.v
 CHECKERS := dv/checkers/skd_tsc_checker.sv dv/checkers/skd_tsc_reorder_checker.sv \
             dv/checkers/skd_tsc_bind.sv dv/checkers/skd_fifo_checker.sv dv/checkers/skd_common_bind.sv
-VARIANTS := small large
+VARIANTS := small large errors
 
 ifeq ($(VARIANT),small)
 PARAMS := N_IN=4
 endif
 ifeq ($(VARIANT),large)
 PARAMS := N_IN=16
+endif
+
+# Deliberately late corrected records, with the checker's arrival
+# assertions replaced by the unit's own LATE status.
+ifeq ($(VARIANT),errors)
+PARAMS      := N_IN=4
+DEFINES     := SKD_TSC_LATE_RECORDS
+TEST_MODULE := test_tsc_errors
 endif

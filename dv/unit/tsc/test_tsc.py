@@ -1,30 +1,354 @@
+import random
+
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from testbench import start_watchdog
-from tsc_bench import REG_ENABLE, TscBench
-from tsc_model import PERIOD_FINE
+from tsc_bench import (COUNT_NAMES, REG_CONFIG, REG_CONTROL, REG_COUNT, REG_DROP,
+                       REG_ENABLE, REG_LEVEL, REG_STATUS, TscBench)
+from tsc_model import COLLIDE, FLAG_COLLIDE, MISSING, PERIOD_FINE, SAMPLE, pack, tod
+
+STATUS_OVERFLOW = 1 << 0
+
+
+async def check_status_clean(bench):
+    status, err = await bench.read(REG_STATUS)
+    assert not err
+    assert status & STATUS_OVERFLOW == 0, "reorder overflow bit set"
+    assert status == 0, f"status {status:#x}"
+    level, _ = await bench.read(REG_LEVEL)
+    return level >> 16
+
+
+async def check_drop_counters(bench):
+    for ch in range(bench.n_ch):
+        value, err = await bench.read(REG_DROP + 4 * ch)
+        assert not err
+        assert value == bench.model.drops[ch], \
+            f"drop counter {ch}: {value}, expected {bench.model.drops[ch]}"
+
+
+def random_latencies(bench, rng, span=16):
+    for ch in range(bench.n_ch):
+        bench.latency[ch] = rng.randrange(0, span * PERIOD_FINE + 1)
 
 
 @cocotb.test()
-async def smoke(dut):
-    start_watchdog(dut.clk, 5000)
-    bench = TscBench(dut)
+async def rated_load(dut):
+    """One event per channel every 32 cycles on every channel: nothing lost."""
+    start_watchdog(dut.clk, 20000)
+    rng = random.Random(11)
+    bench = TscBench(dut, seed=11)
+    random_latencies(bench, rng)
     await bench.start()
-    bench.reg(True, REG_ENABLE, (1 << bench.n_ch) - 1)
-    await bench.run(10)
-    for i in range(20):
+    bench.enable_all()
+    await bench.run(8)
+
+    # All channels in the same cycle, then each at its own slot in the window.
+    base = 40
+    for window in range(40):
         for ch in range(bench.n_ch):
-            bench.add_event(ch, (100 + 37 * i) * PERIOD_FINE + ch * 1000)
-    await bench.run(200)
+            slot = 0 if window < 20 else rng.randrange(32)
+            offset = ((base + 32 * window + slot) * PERIOD_FINE
+                      + rng.randrange(PERIOD_FINE))
+            bench.add_event(ch, offset)
     await bench.settle()
     bench.check(dut._log)
+    assert sum(bench.model.drops) == 0, "the model drops at the rated load"
+    assert len(bench.records) == 40 * bench.n_ch
+    await check_drop_counters(bench)
+    high_water = await check_status_clean(bench)
+    dut._log.info("reorder high-water mark %d", high_water)
 
 
 @cocotb.test()
-async def debug(dut):
-    start_watchdog(dut.clk, 5000)
-    bench = TscBench(dut)
+async def bursts_drop(dut):
+    """Bursts above the rate: drops are counted per channel and signalled."""
+    start_watchdog(dut.clk, 20000)
+    rng = random.Random(12)
+    bench = TscBench(dut, seed=12)
+    random_latencies(bench, rng, span=4)
     await bench.start()
-    bench.reg(True, REG_ENABLE, (1 << bench.n_ch) - 1)
-    await bench.run(30)
-    dut._log.info("regs %s enable %x", bench.reg_results, bench.enable)
+    bench.enable_all()
+    await bench.run(8)
+
+    start = 50
+    for cycle in range(start, start + 12):
+        for ch in range(bench.n_ch):
+            bench.add_strobe(cycle, ch, rng.randrange(256))
+    for cycle in range(200, 260, 2):
+        bench.add_strobe(cycle, 0, rng.randrange(256))
+        bench.add_strobe(cycle, 1, rng.randrange(256))
+    for cycle in range(300, 340):
+        bench.add_strobe(cycle, bench.gnss, rng.randrange(256))
+    await bench.settle()
+    bench.check(dut._log)
+    assert sum(bench.model.drops) > 0, "the model predicts no drops"
+    await check_drop_counters(bench)
+
+    # Counters clear on any write.
+    assert not await bench.write(REG_DROP, 0x1234)
+    value, _ = await bench.read(REG_DROP)
+    assert value == 0
+    await check_status_clean(bench)
+
+
+@cocotb.test()
+async def same_and_adjacent_periods(dut):
+    """Events in one period and in neighbouring periods, unequal latencies."""
+    start_watchdog(dut.clk, 30000)
+    rng = random.Random(13)
+    bench = TscBench(dut, seed=13)
+    spread = [0, 16, 3, 9, 12, 7] * 3
+    for ch in range(bench.n_ch):
+        bench.latency[ch] = spread[ch] * PERIOD_FINE + rng.randrange(PERIOD_FINE)
+    bench.uncal[1] = True
+    bench.lat_range[2] = True
+    await bench.start()
+    bench.enable_all()
+    await bench.run(8)
+
+    for group in range(60):
+        period = 40 + 32 * group
+        for ch in range(bench.n_ch):
+            near = period + rng.choice([0, 0, 1, -1, 2])
+            bench.add_event(ch, near * PERIOD_FINE + rng.randrange(PERIOD_FINE))
+    await bench.settle()
+    bench.check(dut._log)
+    await check_status_clean(bench)
+
+
+@cocotb.test()
+async def backlog(dut):
+    """A 16-period latency on one channel, the others hit at counts 0 and 8."""
+    start_watchdog(dut.clk, 20000)
+    bench = TscBench(dut, seed=14)
+    slow = bench.n_ch - 1
+    for ch in range(bench.n_ch):
+        bench.latency[ch] = 16 * PERIOD_FINE if ch == slow else 0
+    await bench.start()
+    bench.enable_all()
+    await bench.run(8)
+
+    others = [ch for ch in range(bench.n_ch) if ch != slow][:15]
+    for repeat in range(8):
+        zero = 60 + 32 * repeat
+        for count in (zero, zero + 8):
+            for ch in others:
+                bench.add_strobe(count + 3, ch, (37 * ch + count) % 256)
+        bench.add_strobe(zero + 3, slow, 200)
+    await bench.settle()
+    bench.check(dut._log)
+    assert sum(bench.model.drops) == 0
+    high_water = await check_status_clean(bench)
+    config, _ = await bench.read(REG_CONFIG)
+    depth = (config >> 8) & 0xFF
+    dut._log.info("reorder high-water mark %d of %d", high_water, depth)
+    assert high_water <= depth
+
+
+def loopback_case(bench, channel, base, inside, before=0, after=0):
+    """An injection whose gate holds `inside` records, with live ones around."""
+    centre = (base + 20) * PERIOD_FINE + PERIOD_FINE // 3
+    strobes = []
+    for k in range(inside):
+        step = (2 * k - (inside - 1)) * PERIOD_FINE * 9 // 20
+        strobes.append(bench.add_event(channel, centre + step))
+    for k in range(before):
+        strobes.append(bench.add_event(channel, centre - (4 + k) * PERIOD_FINE))
+    for k in range(after):
+        strobes.append(bench.add_event(channel, centre + (4 + k) * PERIOD_FINE))
+    # Live events on other channels at the same time
+    other = (channel + 1) % bench.n_in
+    bench.add_event(other, centre + 77)
+    latency = bench.latency[channel]
+    start = bench.t0 + centre - 2 * PERIOD_FINE - latency
+    end = bench.t0 + centre + 2 * PERIOD_FINE - latency
+    return bench.add_injection(channel, base, start, end)
+
+
+@cocotb.test()
+async def loopback_decisions(dut):
+    """One, two and no records in the gate, live events around it."""
+    start_watchdog(dut.clk, 30000)
+    bench = TscBench(dut, seed=15)
+    for ch in range(bench.n_ch):
+        bench.latency[ch] = (ch * 5 % 17) * PERIOD_FINE // 2
+    await bench.start()
+    bench.enable_all()
+    await bench.run(8)
+
+    plan = [(1, 0, 0), (2, 0, 0), (0, 0, 0), (1, 1, 1), (2, 1, 1), (0, 2, 1),
+            (3, 0, 0), (1, 0, 2)]
+    injections = []
+    for i, (inside, before, after) in enumerate(plan):
+        channel = i % bench.n_in if i != 5 else bench.gnss
+        injections.append(loopback_case(
+            bench, channel, 60 + 150 * i, inside, before, after))
+    await bench.settle(400)
+    want = bench.check(dut._log)
+    kinds = [kind for kind, _ in want["decisions"]]
+    assert kinds == [SAMPLE, COLLIDE, MISSING, SAMPLE, COLLIDE, MISSING, COLLIDE,
+                     SAMPLE], kinds
+    collided = [r for r in bench.out["stream"] if r[2] & FLAG_COLLIDE]
+    assert len(collided) == 2 + 2 + 3
+    for name, expected in (("sample", 3), ("collide", 3), ("missing", 2)):
+        value, _ = await bench.read(REG_COUNT + 4 * COUNT_NAMES.index(name))
+        assert value == expected, f"{name} count {value}, expected {expected}"
+    await check_status_clean(bench)
+
+
+@cocotb.test()
+async def b_epoch_record(dut):
+    """B's first record at or after each grid time, also while B calibrates."""
+    start_watchdog(dut.clk, 40000)
+    bench = TscBench(dut, seed=16)
+    bench.latency[bench.b] = 5 * PERIOD_FINE + 123
+    await bench.start()
+    bench.enable_all()
+    await bench.run(8)
+
+    # B's edges every 48 cycles (100 ns) with a slow phase walk
+    for k in range(110):
+        bench.add_event(bench.b, (30 + 48 * k) * PERIOD_FINE + (k * 1111) % PERIOD_FINE)
+    for k in range(1, 6):
+        bench.add_tick(900 * k + 17 * k)
+    # B calibrates through the third and fourth epoch
+    bench.cal_schedule[2500] = 1 << bench.b
+    bench.cal_schedule[4200] = 0
+    # A loopback return on B midway between two edges
+    centre = (30 + 48 * 40 + 24) * PERIOD_FINE
+    bench.add_event(bench.b, centre)
+    latency = bench.latency[bench.b]
+    bench.add_injection(bench.b, 30 + 48 * 40, bench.t0 + centre - PERIOD_FINE - latency,
+                        bench.t0 + centre + PERIOD_FINE - latency)
+    await bench.settle()
+    want = bench.check(dut._log)
+    assert len(want["bedge"]) == 5, want["bedge"]
+    assert want["hits"], "no calibration hits"
+    assert [k for k, _ in want["decisions"]] == [SAMPLE]
+    await check_status_clean(bench)
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in the middle of traffic, a request in the first cycle after it."""
+    start_watchdog(dut.clk, 30000)
+    rng = random.Random(17)
+    bench = TscBench(dut, seed=17)
+    random_latencies(bench, rng)
+    await bench.start()
+    bench.enable_all()
+    await bench.run(8)
+    for k in range(300):
+        bench.add_event(rng.randrange(bench.n_ch), rng.randrange(20, 900) * PERIOD_FINE
+                        + rng.randrange(PERIOD_FINE))
+    await bench.run(500)
+    await bench.restart()
+
+    # A request in the first cycle after reset is ignored.
+    dut.s_reg_req.value = 1
+    dut.s_reg_write.value = 1
+    dut.s_reg_addr.value = REG_ENABLE
+    dut.s_reg_wdata.value = 0
+    bench.drive_cache.pop("s_reg_req", None)
+    await bench.run(1)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.s_reg_ack.value) == 0, "request in the first cycle after reset answered"
+        await FallingEdge(dut.clk)
+        dut.s_reg_req.value = 0
+    bench.cycle += 20
+    bench.drive_cache.pop("s_reg_req", None)
+
+    enable, _ = await bench.read(REG_ENABLE)
+    assert enable == 1 << bench.b, f"enable after reset {enable:#x}"
+    for index in range(len(COUNT_NAMES)):
+        value, _ = await bench.read(REG_COUNT + 4 * index)
+        assert value == 0
+    await check_drop_counters(bench)
+
+    bench.enable_all(gnss_stream=False)
+    await bench.reg_idle()
+    now = bench.cycle
+    for k in range(300):
+        bench.add_event(rng.randrange(bench.n_ch), (now + rng.randrange(20, 900)) * PERIOD_FINE
+                        + rng.randrange(PERIOD_FINE))
+    await bench.settle()
+    bench.check(dut._log)
+    await check_status_clean(bench)
+
+
+@cocotb.test()
+async def registers(dut):
+    """Window decode, errors, counters and reset values."""
+    start_watchdog(dut.clk, 20000)
+    bench = TscBench(dut, seed=18)
+    await bench.start()
+    await bench.run(2)
+
+    config, err = await bench.read(REG_CONFIG)
+    assert not err
+    assert config & 0xFF == bench.n_ch
+    assert (config >> 8) & 0xFF == 40 + 4 * bench.n_ch
+    assert (config >> 16) & 0xF == 4
+    assert await bench.write(REG_CONFIG, 0), "write to the configuration word accepted"
+    for addr in (0x014, 0x018, 0x040, 0x0FC, 0x100 + 4 * bench.n_ch, 0x3FC, 0x001, 0x102):
+        _, err = await bench.read(addr)
+        assert err, f"no error at {addr:#x}"
+    enable, _ = await bench.read(REG_ENABLE)
+    assert enable == 1 << bench.b
+    assert not await bench.write(REG_ENABLE, 0xFFFFFFFF)
+    enable, _ = await bench.read(REG_ENABLE)
+    assert enable == (1 << bench.n_ch) - 1
+    control, _ = await bench.read(REG_CONTROL)
+    assert control == 0
+    assert not await bench.write(REG_CONTROL, 0xFFFFFFFF)
+    control, _ = await bench.read(REG_CONTROL)
+    assert control == 1
+
+    # Counters follow the outputs and clear on a write
+    rng = random.Random(18)
+    bench.cal_active = 1 << 0
+    for k in range(60):
+        bench.add_event(rng.randrange(bench.n_ch), (bench.cycle + 20 + 9 * k) * PERIOD_FINE)
+    await bench.settle()
+    bench.check()
+    for name, key in (("stream", "stream"), ("hit", "hits"), ("gnss", "gnss")):
+        value, _ = await bench.read(REG_COUNT + 4 * COUNT_NAMES.index(name))
+        assert value == len(bench.out[key]), f"{name} count {value}"
+    assert not await bench.write(REG_COUNT, 5)
+    value, _ = await bench.read(REG_COUNT)
+    assert value == 0
+    await check_status_clean(bench)
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random channels, rates, latencies, flags and injections."""
+    start_watchdog(dut.clk, 60000)
+    rng = random.Random(20)
+    bench = TscBench(dut, seed=20)
+    random_latencies(bench, rng)
+    for ch in range(bench.n_ch):
+        bench.uncal[ch] = rng.random() < 0.3
+        bench.lat_range[ch] = rng.random() < 0.2
+    await bench.start()
+    bench.reg(True, REG_ENABLE, rng.getrandbits(bench.n_ch) | 1 | (1 << bench.gnss))
+    bench.reg(True, REG_CONTROL, 1)
+    await bench.reg_idle()
+    bench.cal_schedule[1500] = 1 << 2
+    bench.cal_schedule[2500] = 0
+    for k in range(1, 4):
+        bench.add_tick(1000 * k)
+    for k in range(1500):
+        ch = rng.randrange(bench.n_ch)
+        bench.add_event(ch, rng.randrange(30, 3500) * PERIOD_FINE + rng.randrange(PERIOD_FINE))
+    for i in range(6):
+        ch = rng.randrange(bench.n_in)
+        loopback_case(bench, ch, 400 + 450 * i, rng.choice([0, 1, 1, 2]))
+    await bench.settle()
+    bench.check(dut._log)
+    await check_drop_counters(bench)
+    await check_status_clean(bench)

@@ -6,7 +6,7 @@ from collections import defaultdict, deque
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from testbench import reset, start_clock
-from tsc_model import PERIOD_FINE, TscModel, pack, tod, unpack
+from tsc_model import PERIOD_FINE, TscModel, linear_fine, pack, tod, unpack
 
 CORR_LATENCY = 8          # stamp to corrected bus in the testbench's dnl and lbk
 HIST_DEPTH = 128
@@ -56,6 +56,7 @@ class TscBench:
         self.reg_ops = deque()
         self.reg_results = []
         self.reg_wait = None
+        self.debug = False
         self.cycle = 0
         self.drive_cache = {}
         self.start_model()
@@ -82,10 +83,14 @@ class TscBench:
             self.drive_cache[name] = value
 
     def add_strobe(self, cycle, channel, code):
+        """One strobe; a second one on a channel in the same cycle is lost."""
+        if any(ch == channel for ch, _ in self.strobes[cycle]):
+            return False
         self.strobes[cycle].append((channel, code))
+        return True
 
     def add_event(self, channel, offset):
-        """An event at fine offset past T(0); returns its strobe cycle."""
+        """An event at fine offset past T(0); returns its strobe cycle and code."""
         edge = -(-(offset * 3) // 409600)           # first edge at or after
         while tod(self.t0, edge) - self.t0 < offset:
             edge += 1
@@ -94,7 +99,30 @@ class TscBench:
         delay = tod(self.t0, edge) - self.t0 - offset
         code = min(255, (delay * 256) // PERIOD_FINE)
         self.add_strobe(edge + 3, channel, code)
-        return edge + 3
+        return edge + 3, code
+
+    def corrected(self, channel, strobe, code):
+        """Corrected time that the testbench's dnl and lbk give a strobe."""
+        return tod(self.t0, strobe - 3) - linear_fine(code) - self.latency[channel]
+
+    def enable_all(self, gnss_stream=True):
+        self.reg(True, REG_ENABLE, (1 << self.n_ch) - 1)
+        self.reg(True, REG_CONTROL, int(gnss_stream))
+
+    async def read(self, addr):
+        """Read one register now, running cycles until it is answered."""
+        self.reg(False, addr)
+        await self.reg_idle()
+        return self.reg_results[-1][3], self.reg_results[-1][4]
+
+    async def reg_idle(self):
+        while self.reg_ops or self.reg_wait is not None:
+            await self.run(1)
+
+    async def write(self, addr, data):
+        self.reg(True, addr, data)
+        await self.reg_idle()
+        return self.reg_results[-1][4]
 
     def add_tick(self, cycle_hint):
         """A grid time near a cycle, and the cycle of its tick."""
@@ -189,7 +217,7 @@ class TscBench:
 
         valid = 0
         codes = 0
-        for channel, code in self.strobes.get(n, []):
+        for channel, code in sorted(self.strobes.get(n, [])):
             valid |= 1 << channel
             codes |= code << (8 * channel)
             armed = bool((self.enable >> channel) & 1 or (self.cal_active >> channel) & 1)
@@ -234,6 +262,8 @@ class TscBench:
                                and inj.start <= record.time <= inj.end)
             if record.gate:
                 inj.tagged.append(record)
+            if inj is not None and record.channel == inj.channel and self.debug:
+                self.dut._log.info("gate %s %d %d %d", record, inj.start, inj.end, record.gate)
             self.drive("s_corr_valid", 1)
             self.drive("s_corr_channel", record.channel)
             self.drive("s_corr_code", record.code)
