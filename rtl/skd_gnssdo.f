@@ -15,24 +15,6 @@ rtl/dnl/skd_dnl_ctrl.v
 rtl/dnl/skd_dnl_fine.v
 rtl/dnl/skd_dnl_hist.v
 rtl/dnl/skd_dnl_table.v
-rtl/lbk/skd_lbk.v
-rtl/lbk/skd_lbk_corr.v
-rtl/lbk/skd_lbk_regs.v
-rtl/lbk/skd_lbk_sched.v
-rtl/lbk/skd_lbk_track.v
-rtl/tod/skd_tod_counter.v
-rtl/tod/skd_tod_div12.v
-rtl/tod/skd_tod_grid.v
-rtl/tod/skd_tod_inc.v
-rtl/tod/skd_tod_offset.v
-rtl/gref/skd_gref.v
-rtl/gref/skd_gref_add.v
-rtl/gref/skd_gref_corr.v
-rtl/gref/skd_gref_decide.v
-rtl/gref/skd_gref_regs.v
-rtl/gref/skd_gref_time_diff.v
-rtl/pm/skd_pm.v
-rtl/pm/skd_pm_div3.v
 rtl/alu/skd_alu.v
 rtl/alu/skd_alu_exec.v
 rtl/alu/skd_alu_mul.v
