@@ -2,4 +2,7 @@ TOPLEVEL := skd_dnl
 SOURCES  := rtl/common/skd_fifo.v rtl/common/skd_ram_1rw.v rtl/dnl/skd_dnl_fine.v \
             rtl/dnl/skd_dnl_table.v rtl/dnl/skd_dnl_hist.v rtl/dnl/skd_dnl_build.v \
             rtl/dnl/skd_dnl_ctrl.v rtl/dnl/skd_dnl.v
+CHECKERS := dv/checkers/skd_dnl_checker.sv dv/checkers/skd_dnl_bind.sv \
+            dv/checkers/skd_fifo_checker.sv dv/checkers/skd_ram_1rw_checker.sv \
+            dv/checkers/skd_ram_1r1w_checker.sv dv/checkers/skd_common_bind.sv
 PARAMS   := N_IN=4
