@@ -57,7 +57,9 @@ module skd_dnl #(
   localparam ADDR_W = `SKD_REG_ADDR_W;
   localparam DATA_W = `SKD_REG_DATA_W;
   localparam LINEAR_W = CODE_W + FINE_W;
-  localparam [LINEAR_W-1:0] PERIOD_FINE = `SKD_PERIOD_FINE;
+  localparam [LINEAR_W-1:0] PERIOD_FINE = {{CODE_W{1'b0}}, `SKD_PERIOD_FINE};
+  localparam [ADDR_W-3:0] COUNT_ENTRIES = N_CH[ADDR_W-3:0];
+  localparam [CH_W-1:0] CHANNELS = N_CH[CH_W-1:0];
   localparam TRIES = 12;
   localparam TRY_W = 4;
 
@@ -382,7 +384,7 @@ module skd_dnl #(
 
   wire [ADDR_W-1:0] count_offset = req_addr_reg - A_HIT_COUNT;
   wire [ADDR_W-3:0] count_index = count_offset[ADDR_W-1:2];
-  wire at_count = (count_offset[1:0] == 2'b00) & (count_index < N_CH) &
+  wire at_count = (count_offset[1:0] == 2'b00) & (count_index < COUNT_ENTRIES) &
       (req_addr_reg >= A_HIT_COUNT);
   wire [COUNT_W-1:0] count_value = hit_count[COUNT_W*count_index[CH_ADDR_W-1:0]+:COUNT_W];
 
@@ -391,8 +393,8 @@ module skd_dnl #(
   wire [8:0] config_m = req_wdata_reg[24:16];
   wire config_ok = (config_k >= 5'd16) & (config_k <= 5'd20) & (config_m != 9'd0) &
       (config_m <= 9'd256);
-  wire [8:0] config_m_minus_1 = config_m - 1'b1;
-  wire [4:0] read_k = 5'd16 + k_index_reg;
+  wire [7:0] config_m_minus_1 = config_m[7:0] - 1'b1;
+  wire [4:0] read_k = 5'd16 + {2'b00, k_index_reg};
   wire [8:0] read_m = {1'b0, m_minus_1_reg} + 1'b1;
 
   // COMMANDS
@@ -400,7 +402,7 @@ module skd_dnl #(
   wire start_refused = |(start_mask & busy);
   wire channel_busy = busy[table_channel_reg];
   wire channel_uncal = uncal[table_channel_reg];
-  wire channel_ok = (req_wdata_reg[CH_W-1:0] < N_CH) & (req_wdata_reg[DATA_W-1:CH_W] == 0);
+  wire channel_ok = (req_wdata_reg[CH_W-1:0] < CHANNELS) & (req_wdata_reg[DATA_W-1:CH_W] == 0);
 
   assign start_valid = write & at_start & ~start_refused;
   assign abort_valid = write & at_abort;
@@ -411,6 +413,7 @@ module skd_dnl #(
       ~(~req_write_reg & channel_uncal);
   wire [LINEAR_W-1:0] linear_product = table_code_reg * PERIOD_FINE;
   wire [FINE_W-1:0] linear_value = linear_product[LINEAR_W-1:CODE_W];
+  wire [CODE_W-1:0] unused_linear_bits = linear_product[CODE_W-1:0];
   wire [FINE_W-1:0] host_rdata = host_bank_reg ? table_rdata1 : table_rdata0;
   wire table_timeout = (host_state_reg == H_TABLE) & ~host_grant & (tries_reg == TRIES - 1);
   wire table_done = ((host_state_reg == H_TABLE) & host_grant & host_write_reg) |
@@ -494,6 +497,29 @@ module skd_dnl #(
     end
   end
 
+  // ERROR EVENTS
+  wire [ERROR_W-1:0] error_clear = {ERROR_W{write & at_error}} & req_wdata_reg[ERROR_W-1:0];
+  reg  [ERROR_W-1:0] error_set;
+
+  always @(*) begin
+    error_set             = {ERROR_W{1'b0}};
+    error_set[E_HIT_DROP] = hit_drop;
+    error_set[E_CHECK]    = cal_error;
+    error_set[E_START]    = write & at_start & start_refused;
+    error_set[E_LOAD]     = load_refused;
+    error_set[E_SWAP]     = write & at_swap & channel_busy;
+    error_set[E_CONFIG]   = write & at_config & ~config_ok;
+    error_set[E_BUSY]     = table_timeout;
+  end
+
+  // COUNTERS
+  wire drop_full = &drop_count_reg;
+  wire done_full = &done_count_reg;
+  wire fail_full = &fail_count_reg;
+  wire [DATA_W-1:0] drop_step = {{(DATA_W - 1) {1'b0}}, hit_drop & ~drop_full};
+  wire [DATA_W-1:0] done_step = {{(DATA_W - 1) {1'b0}}, cal_done & ~done_full};
+  wire [DATA_W-1:0] fail_step = {{(DATA_W - 1) {1'b0}}, cal_error & ~fail_full};
+
   // HOST REGISTERS
   always @(posedge clk) begin
     if (rst) begin
@@ -529,8 +555,8 @@ module skd_dnl #(
 
       // Configuration and table address
       if (write & at_config & config_ok) begin
-        k_index_reg   <= config_k - 5'd16;
-        m_minus_1_reg <= config_m_minus_1[7:0];
+        k_index_reg   <= config_k[2:0];
+        m_minus_1_reg <= config_m_minus_1;
       end
       if (write & at_channel & channel_ok) begin
         table_channel_reg <= req_wdata_reg[CH_ADDR_W-1:0];
@@ -542,23 +568,15 @@ module skd_dnl #(
       end
 
       // Error status
-      error_reg <= (error_reg & ~({ERROR_W{write & at_error}} & req_wdata_reg[ERROR_W-1:0])) |
-          ({ERROR_W{1'b0}} |
-           (hit_drop << E_HIT_DROP) |
-           (cal_error << E_CHECK) |
-           ((write & at_start & start_refused) << E_START) |
-           (load_refused << E_LOAD) |
-           ((write & at_swap & channel_busy) << E_SWAP) |
-           ((write & at_config & ~config_ok) << E_CONFIG) |
-           (table_timeout << E_BUSY));
+      error_reg <= (error_reg & ~error_clear) | error_set;
 
       // Counters
       drop_count_reg <= (write & at_drop) ? {{(DATA_W - 1) {1'b0}}, hit_drop} :
-          drop_count_reg + (hit_drop & ~&drop_count_reg);
+          drop_count_reg + drop_step;
       done_count_reg <= (write & at_done) ? {{(DATA_W - 1) {1'b0}}, cal_done} :
-          done_count_reg + (cal_done & ~&done_count_reg);
+          done_count_reg + done_step;
       fail_count_reg <= (write & at_fail) ? {{(DATA_W - 1) {1'b0}}, cal_error} :
-          fail_count_reg + (cal_error & ~&fail_count_reg);
+          fail_count_reg + fail_step;
     end
     if (table_begin) begin
       host_bank_reg  <= req_write_reg ? ~bank[table_channel_reg] : bank[table_channel_reg];

@@ -43,7 +43,7 @@ module skd_dnl_build #(
 
   localparam FINE_W = `SKD_FINE_W;
   localparam [FINE_W-1:0] PERIOD_FINE = `SKD_PERIOD_FINE;
-  localparam K_MIN = 16;
+  localparam [4:0] K_BASE = 5'd16;
   localparam SUM_W = BIN_W + 1;
   localparam X_W = SUM_W + 2;
   localparam X_LO_W = 16;
@@ -52,13 +52,15 @@ module skd_dnl_build #(
   localparam PP_LO_W = X_LO_W + P_LO_W;
   localparam PP_HI_W = X_HI_W + P_LO_W;
   localparam HI_W = X_W + 3;
+  localparam PP_TOP_W = PP_LO_W - X_LO_W;
   localparam WRITE_DEPTH = 16;
   localparam CREDIT_W = $clog2(WRITE_DEPTH) + 1;
   localparam [CODE_W-1:0] LAST_CODE = {CODE_W{1'b1}};
 
   // P_f is 2^17 + P_LO, so x * P_f = 2^16 (2x + x * P_LO / 2^16) with one
   // 16-bit and one short partial product of x * P_LO.
-  localparam [P_LO_W-1:0] P_LO = PERIOD_FINE - 18'd131072;
+  localparam [FINE_W-1:0] P_LO_FULL = PERIOD_FINE - 18'd131072;
+  localparam [P_LO_W-1:0] P_LO = P_LO_FULL[P_LO_W-1:0];
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_SWEEP = 3'd1;
@@ -78,7 +80,7 @@ module skd_dnl_build #(
     pick_index = {CH_ADDR_W{1'b0}};
     for (i = 0; i < N_CH; i = i + 1) begin
       if (pick[i]) begin
-        pick_index = i;
+        pick_index = i[CH_ADDR_W-1:0];
       end
     end
   end
@@ -165,7 +167,7 @@ module skd_dnl_build #(
   reg  [ SUM_W-1:0] sum_reg;
   reg               overflow_reg;
 
-  wire [   SUM_W:0] sum_next = {1'b0, sum_reg} + bin_count;
+  wire [   SUM_W:0] sum_next = {1'b0, sum_reg} + {2'b00, bin_count};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -199,13 +201,13 @@ module skd_dnl_build #(
   // STAGE M1: LOW PARTIAL PRODUCT
   reg                       m2_valid_reg;
   reg  [           X_W-1:0] m2_x_reg;
-  reg  [       PP_LO_W-1:0] m2_pp_lo_reg;
+  reg  [      PP_TOP_W-1:0] m2_pp_lo_reg;
   reg  [        CODE_W-1:0] m2_code_reg;
 
   // STAGE M2: HIGH PARTIAL PRODUCT
   reg                       m3_valid_reg;
   reg  [           X_W-1:0] m3_x_reg;
-  reg  [       PP_LO_W-1:0] m3_pp_lo_reg;
+  reg  [      PP_TOP_W-1:0] m3_pp_lo_reg;
   reg  [       PP_HI_W-1:0] m3_pp_hi_reg;
   reg  [        CODE_W-1:0] m3_code_reg;
 
@@ -224,6 +226,11 @@ module skd_dnl_build #(
   reg                       m6_valid_reg;
   reg  [          HI_W-1:0] m6_time_reg;
   reg  [        CODE_W-1:0] m6_code_reg;
+
+  // The low 16 bits of x * P_LO never reach the table, because the result is
+  // shifted right by at least 17 and they add nothing above bit 15.
+  wire [       PP_LO_W-1:0] m1_pp_lo = m1_x_reg[X_LO_W-1:0] * P_LO;
+  wire [        X_LO_W-1:0] unused_pp_lo_bits = m1_pp_lo[X_LO_W-1:0];
 
   wire [          HI_W-1:0] m5_shifted = m5_product_reg >> (k_index_reg + 1'b1);
 
@@ -246,23 +253,23 @@ module skd_dnl_build #(
     m1_x_reg         <= a_x;
     m1_code_reg      <= a_code_reg;
     m2_x_reg         <= m1_x_reg;
-    m2_pp_lo_reg     <= m1_x_reg[X_LO_W-1:0] * P_LO;
+    m2_pp_lo_reg     <= m1_pp_lo[PP_LO_W-1:X_LO_W];
     m2_code_reg      <= m1_code_reg;
     m3_x_reg         <= m2_x_reg;
     m3_pp_lo_reg     <= m2_pp_lo_reg;
     m3_pp_hi_reg     <= m2_x_reg[X_W-1:X_LO_W] * P_LO;
     m3_code_reg      <= m2_code_reg;
-    m4_partial_reg   <= {m3_x_reg, 1'b0} + m3_pp_hi_reg;
-    m4_pp_lo_top_reg <= m3_pp_lo_reg[PP_LO_W-1:X_LO_W];
+    m4_partial_reg   <= {2'b00, m3_x_reg, 1'b0} + {{(HI_W - PP_HI_W) {1'b0}}, m3_pp_hi_reg};
+    m4_pp_lo_top_reg <= m3_pp_lo_reg;
     m4_code_reg      <= m3_code_reg;
-    m5_product_reg   <= m4_partial_reg + m4_pp_lo_top_reg;
+    m5_product_reg   <= m4_partial_reg + {{(HI_W - PP_TOP_W) {1'b0}}, m4_pp_lo_top_reg};
     m5_code_reg      <= m4_code_reg;
     m6_time_reg      <= m5_shifted;
     m6_code_reg      <= m5_code_reg;
   end
 
   // STAGE M6: CLAMP TO ONE PERIOD
-  wire [FINE_W-1:0] m6_clamped = (m6_time_reg > PERIOD_FINE) ? PERIOD_FINE :
+  wire [FINE_W-1:0] m6_clamped = (m6_time_reg > {{(HI_W - FINE_W) {1'b0}}, PERIOD_FINE}) ? PERIOD_FINE :
       m6_time_reg[FINE_W-1:0];
 
   assign write_push = m6_valid_reg;
@@ -274,6 +281,7 @@ module skd_dnl_build #(
   // sweep issues a bin only while the queue has room for every bin in the
   // pipeline.
   wire              write_valid;
+  wire              unused_write_ready;
   wire [CODE_W-1:0] write_code;
 
   skd_fifo #(
@@ -283,7 +291,7 @@ module skd_dnl_build #(
       .clk    (clk),
       .rst    (rst),
       .s_valid(write_push),
-      .s_ready(),
+      .s_ready(unused_write_ready),
       .s_data ({m6_code_reg, m6_clamped}),
       .m_valid(write_valid),
       .m_ready(table_grant),
@@ -298,7 +306,7 @@ module skd_dnl_build #(
 
   // CHECK
   // The bins must add up to exactly 2^K.
-  wire [SUM_W-1:0] target = {{(SUM_W - 1) {1'b0}}, 1'b1} << (K_MIN + k_index_reg);
+  wire [SUM_W-1:0] target = {{(SUM_W - 1) {1'b0}}, 1'b1} << (K_BASE + {2'b00, k_index_reg});
   assign sweep_ok = build_reg & ~overflow_reg & (sum_reg == target);
 
 endmodule

@@ -62,8 +62,8 @@ module skd_dnl_ctrl #(
     output wire            cal_error
 );
 
-  localparam K_MIN = 16;
   localparam FLIGHT_W = 5;
+  localparam [2:0] LAST_SHIFT = 3'd5;  // COUNT_W - 16
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_CLEAR_WAIT = 3'd1;
@@ -92,7 +92,8 @@ module skd_dnl_ctrl #(
   wire [N_CH-1:0] last;
 
   wire [CH_ADDR_W-1:0] hit_index = hit_channel_reg[CH_ADDR_W-1:0];
-  wire hit_counted = hit_valid_reg & (hit_channel_reg < N_CH) & counting[hit_index];
+  wire hit_in_range = ({{(32 - `SKD_CH_W) {1'b0}}, hit_channel_reg} < N_CH);
+  wire hit_counted = hit_valid_reg & hit_in_range & counting[hit_index];
 
   assign push_valid   = hit_counted & take[hit_index];
   assign push_channel = hit_index;
@@ -132,7 +133,7 @@ module skd_dnl_ctrl #(
       wire build_kept = end_here & ~abort_reg & ~abort_here & (state_reg == S_BUILDING);
       wire build_good = build_kept & sweep_ok;
       wire build_bad = build_kept & ~sweep_ok;
-      wire [COUNT_W-1:0] count_last = {COUNT_W{1'b1}} >> (COUNT_W - K_MIN - k_index_reg);
+      wire [COUNT_W-1:0] count_last = {COUNT_W{1'b1}} >> (LAST_SHIFT - k_index_reg);
 
       assign counting[ch] = (state_reg == S_COUNT);
       assign take[ch]     = (prescale_reg == m_minus_1_reg);

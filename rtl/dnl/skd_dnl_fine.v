@@ -50,7 +50,7 @@ module skd_dnl_fine #(
   localparam SEC_HI_W = SEC_W - SEC_LO_W;
   localparam FINE_HI_W = FINE_W - FRAC_W;
   localparam LINEAR_W = CODE_W + FINE_W;
-  localparam [LINEAR_W-1:0] PERIOD_FINE = `SKD_PERIOD_FINE;
+  localparam [LINEAR_W-1:0] PERIOD_FINE = {{CODE_W{1'b0}}, `SKD_PERIOD_FINE};
   localparam [NS_W-1:0] NS_PER_SEC = `SKD_NS_PER_SEC;
 
   // RECORD FIELDS CARRIED ALONG
@@ -75,13 +75,15 @@ module skd_dnl_fine #(
 
   wire [CH_W-1:0] s1_channel = s1_fields_reg[REC_W-1-:CH_W];
   wire [CODE_W-1:0] s1_code = s1_fields_reg[REC_W-CH_W-1-:CODE_W];
-  wire s1_in_range = (s1_channel < N_CH);
+  wire s1_in_range = ({{(32 - CH_W) {1'b0}}, s1_channel} < N_CH);
 
   // The bank and the UNCAL flag are sampled here once for the record, so a
   // swap in any other cycle cannot give the record parts of two tables.
   wire s1_bank = s1_in_range & bank[s1_channel[CH_ADDR_W-1:0]];
   wire s1_uncal = ~s1_in_range | uncal[s1_channel[CH_ADDR_W-1:0]];
   wire [LINEAR_W-1:0] s1_linear_product = s1_code * PERIOD_FINE;
+
+  wire [CODE_W-1:0] unused_linear_bits = s1_linear_product[CODE_W-1:0];
 
   assign lookup_valid = s1_valid_reg & ~s1_uncal;
   assign lookup_bank  = s1_bank;

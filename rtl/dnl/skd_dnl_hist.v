@@ -40,9 +40,10 @@ module skd_dnl_hist #(
   localparam [1:0] OP_BUILD = 2'd2;
 
   // HIT QUEUE
-  wire              queue_valid;
-  wire [ADDR_W-1:0] queue_addr;
-  wire              queue_pop;
+  wire                         queue_valid;
+  wire [           ADDR_W-1:0] queue_addr;
+  wire                         queue_pop;
+  wire [$clog2(QUEUE_DEPTH):0] unused_queue_level;
 
   skd_fifo #(
       .WIDTH(ADDR_W),
@@ -56,7 +57,7 @@ module skd_dnl_hist #(
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data (queue_addr),
-      .level  ()
+      .level  (unused_queue_level)
   );
 
   // ISSUE
