@@ -1,0 +1,154 @@
+Code-density calibration and fine time (skd_dnl)
+================================================
+
+``skd_dnl`` turns each stamped record into a fine-timed record, and it builds
+the code-to-time tables that it uses for this from histograms of oscillator
+B's edges. It has ``N_CH = N_IN + 2`` channels (18 in the large build, 6 in
+the small one), each with 256 interpolator codes.
+
+We assume that B's edges fall at phases that are uniform over the coarse
+period P = 25/12 ns. Code c then collects hits in proportion to its bin
+width, and the running sum of hits maps the code to time. The testbench's B
+model gives uniform phases. In the field, B drifts against the clock only at
+the A-B frequency offset, so the prescaler M is raised to spread the hits
+over a longer time.
+
+Fine time
+---------
+
+A record presented on ``s_stamp_*`` in cycle n leaves on ``m_fine_*`` in
+cycle n + 6, for every record and with no stall. The channel, code, CAL flag,
+coarse count pass unchanged. The unit adds:
+
+- ``fine = table[bank[ch]][ch][code]``, 18 bits in units of 2^-16 ns, from 0
+  to P_f = 136533.
+- ``time = T(C) - fine``, with the borrow taken through the fraction, the
+  nanoseconds (which wrap at 10^9) and the seconds.
+- ``uncal``, set when the channel has no table. Such a channel uses the
+  linear table ``fine = floor(code * P_f / 256)``.
+
+The bank bit and the UNCAL flag are read once for a record, in cycle n + 1,
+so each record uses exactly one whole table. A table that comes into force in
+cycle m (see below) is used by every record presented in cycle m - 1 or later.
+Records presented while ``rst`` is high, or in the first cycle after it falls,
+are dropped.
+
+Calibration sequence
+--------------------
+
+The host writes K (hit count 2^K, K = 16 to 20) and M (take every M-th hit,
+M = 1 to 256) into CAL_CONFIG and then a channel mask into CAL_START. For
+each channel of the mask:
+
+#. ``cal_active[ch]`` rises at once and stays high until the channel is idle
+   again. The tsc unit tags the channel's records CAL while it is high and
+   routes them back as hits on ``s_hit_*``.
+#. The channel's 256 bins are cleared (one sweep of the histogram, about 520
+   cycles when no hits compete).
+#. ``fe_cal_sel[ch]`` rises and the channel counts. Hits of the channel are
+   taken while ``fe_cal_sel[ch]`` is high. The prescaler counts every hit of
+   the channel, and the M-th, 2M-th and later hits go to the histogram.
+   HIT_COUNT counts the hits that entered the histogram.
+#. The hit that brings HIT_COUNT to 2^K is the last one. ``fe_cal_sel[ch]``
+   falls in the next cycle, and later hits of the channel are ignored.
+#. Once the channel's queued hits have been counted, the table is built as
+   soon as no other sweep is running. Only one sweep (clear or build) runs at
+   a time. Clears go first, then builds, each to the lowest channel number.
+#. The build writes the bank that is not in force, checks the sum and then
+   sets the channel's bank bit to the bank it wrote. The new table is in
+   force from the cycle in which ``cal_done`` pulses, and UNCAL is cleared.
+
+Hits of channels that are not counting are ignored and not reported. Note
+that live events in flight when ``fe_cal_sel`` rises are tagged CAL and are
+counted like B's edges. This is a handful of hits out of 2^16.
+
+Histogram and hit queue
+-----------------------
+
+Counted hits enter a 16-entry queue. The histogram RAM takes one hit every
+two cycles, and a sweep uses the cycles that the queue leaves free. A hit
+that finds the queue full is dropped. It is not counted toward 2^K and it
+sets the HIT_DROP error bit and DROP_COUNT. With hits at one every two cycles
+or slower nothing is dropped. The architecture's worst case of 18 hits in 48
+cycles fits.
+
+Table build
+-----------
+
+For code c, with S_c the hits in codes below c and h_c the hits in code c,
+the entry is the time of the bin centre:
+
+  t_c = min(P_f, floor((2 S_c + h_c) * P_f / 2^(K+1)))
+
+Every t_c lies in [0, P_f], and t_c never decreases with c. The build checks
+that the 256 bins add up to exactly 2^K. When they do not, the table written
+is never used, ``cal_error`` pulses, the CHECK error bit is set, FAIL_COUNT
+counts, and the old table (or the linear one) stays in force. Otherwise
+``cal_done`` pulses, CALIBRATED is set and DONE_COUNT counts. The build also
+clears the bins as it reads them. With the bins of a channel-only run, a build
+takes about 530 cycles when no records or hits compete.
+
+Host table access
+-----------------
+
+TABLE_CHANNEL and TABLE_CODE address one entry. TABLE_CODE steps by one
+(modulo 256) after each TABLE_DATA access that completes.
+
+- A read of TABLE_DATA returns the entry of the table in force. For an UNCAL
+  channel that is the linear value.
+- A write of TABLE_DATA loads the entry into the bank that is not in force.
+- A write of TABLE_SWAP puts that bank in force and clears UNCAL. The swap
+  is in force from the cycle of its acknowledge.
+
+Both table banks are single-port RAMs, and a record lookup always wins its
+bank. A host access that finds no free cycle on its bank within 12 cycles is
+not done. Its acknowledge then comes without effect, with bit 31 of the read
+data clear, and the TABLE_BUSY error bit is set. A completed read has bit 31
+set. Note that only a stream of records on every cycle into the same bank
+can hold an access off this long.
+
+Refusals and special cases
+--------------------------
+
+==============================================  =====================================================
+Case                                            Outcome
+==============================================  =====================================================
+CAL_START with a channel that is not idle       whole write refused, START_REFUSED error bit
+CAL_CONFIG with K or M out of range             write refused, CONFIG_REFUSED error bit
+TABLE_DATA write while the channel is busy      refused, LOAD_REFUSED error bit
+TABLE_SWAP while the channel is busy            refused, SWAP_REFUSED error bit
+TABLE_CHANNEL write of a value >= N_CH          SLVERR, value kept
+CAL_ABORT of a waiting or counting channel      channel idle at once, old table stays
+CAL_ABORT while the channel is swept            sweep runs to its end, then idle, old table stays
+CAL_ABORT in the cycle a build ends             build discarded, no ``cal_done``
+CAL_ABORT of an idle channel                    no effect
+any request in the first cycle after reset      acknowledged with SLVERR, no effect
+==============================================  =====================================================
+
+A channel is busy from its start until it is idle again (CALIBRATING or
+BUILDING set). A restart after an abort clears the bins again, once the hits
+of the aborted run that were still queued have been counted. Aborted and
+refused operations raise no interrupt.
+
+Reset
+-----
+
+Reset returns every channel to idle and to the linear table (UNCAL set, bank
+0), because the table RAMs are not trusted after reset. Interrupted
+calibrations are lost, and the next start clears the bins. A host that must
+keep a table over a reset reads it out and loads and swaps it back.
+
+Interrupts
+----------
+
+``cal_done`` and ``cal_error`` are one-cycle pulses on the interrupt status
+bits CAL_DONE and CAL_ERROR, one per build. They never pulse together.
+
+Accuracy
+--------
+
+The calibrated error against true event time is held to the specification's
+targets (5 ps rms, and a maximum of 1.5 times the widest bin) after 2^16
+hits with bins varying by +/-50% around 8.14 ps. ``make unit-dnl`` measured
+3.29 ps rms and 8.95 ps at most, with a widest bin of 12.57 ps (0.71 times),
+over 4,000 events.
