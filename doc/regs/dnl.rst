@@ -2,9 +2,9 @@ Calibration registers (window 0x0C00)
 =====================================
 
 Offsets are bytes within the window. Every register acts at once, and none
-is shadowed to the epoch. Writes to read-only registers are ignored. Offsets
-not listed answer with SLVERR. The acknowledge comes two cycles after the
-request, or up to 15 cycles for TABLE_DATA.
+is shadowed to the epoch. Writes to read-only registers and any access to an
+offset not listed answer with SLVERR and have no effect. The acknowledge
+comes two cycles after the request, or up to 15 cycles for TABLE_DATA.
 
 ======  ===============  ======  ===========  =========================================================
 Offset  Name             Access  Reset        Fields

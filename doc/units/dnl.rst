@@ -45,12 +45,13 @@ each channel of the mask:
    routes them back as hits on ``s_hit_*``.
 #. The channel's 256 bins are cleared (one sweep of the histogram, about 520
    cycles when no hits compete).
-#. ``fe_cal_sel[ch]`` rises and the channel counts. Hits of the channel are
-   taken while ``fe_cal_sel[ch]`` is high. The prescaler counts every hit of
-   the channel, and the M-th, 2M-th and later hits go to the histogram.
-   HIT_COUNT counts the hits that entered the histogram.
+#. ``fe_cal_sel[ch]`` rises and the channel counts. A hit presented in
+   cycle h is taken when ``fe_cal_sel[ch]`` is high in cycle h + 1. The
+   prescaler counts every hit taken, and the M-th, 2M-th and later ones go
+   to the histogram. HIT_COUNT counts the hits that entered it.
 #. The hit that brings HIT_COUNT to 2^K is the last one. ``fe_cal_sel[ch]``
-   falls in the next cycle, and later hits of the channel are ignored.
+   falls two cycles after it is presented, and later hits of the channel are
+   ignored.
 #. Once the channel's queued hits have been counted, the table is built as
    soon as no other sweep is running. Only one sweep (clear or build) runs at
    a time. Clears go first, then builds, each to the lowest channel number.
