@@ -14,6 +14,7 @@ COCOTB_ENV = \
     COCOTB_TOPLEVEL=$(TOPLEVEL) \
     COCOTB_RESULTS_FILE=$(abspath $(RUN_DIR))/results.xml \
     COCOTB_RANDOM_SEED=$(SEED) \
+    $(if $(TESTCASE),COCOTB_TEST_FILTER="$(TESTCASE)") \
     COCOTB_ANSI_OUTPUT=0 \
     SKD_DEFINES="$(DEFINES)" \
     PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
