@@ -54,6 +54,10 @@ coverage:
 	@$(PYTHON) dv/results.py total --dir $(BUILD)/cov $(SUITES)
 	+@$(MAKE) --no-print-directory coverage-report
 
+# Each row of dv/mutants/mutants.rst is applied to its own copy of the tree.
+mutants:
+	@$(PYTHON) dv/mutants/run.py
+
 # Every committed RTL file is in the design's file list, and every file
 # there exists.
 lint-files:

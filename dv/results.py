@@ -59,6 +59,7 @@ def run(args):
     known = args.known.split()
     listed = Path(args.known_list).read_text() if Path(args.known_list).exists() else ""
     passed = failed = known_failed = 0
+    failures = []
     for test in tests:
         is_known = "all" in known or test["name"] in known
         label = args.name if "all" in known else test["name"]
@@ -74,11 +75,14 @@ def run(args):
             if is_known:
                 test["problem"] += f" (marked known but not named in {args.known_list})"
             print(f"  {args.name} {test['name']}: FAILED: {test['problem']}")
+            failures.append(f"test {test['name']}: {test['problem']}")
     for problem in extra:
         failed += 1
         print(f"  {args.name}: FAILED: {problem}")
+        failures.append(f"run: {problem}")
     if failed:
         print(f"  {args.name}: log in {run_dir}")
+    (run_dir / "failures").write_text("".join(f"{line}\n" for line in failures))
     (run_dir / "counts").write_text(f"{passed} {failed} {known_failed}\n")
     return 1 if failed else 0
 
