@@ -198,9 +198,14 @@ nonzero) and returns y in r1 and s in r2 with::
   1/x = y * 2^-s * (1 + eps),   2^31 <= y <= 2^32 - 1,   abs(eps) < 2^-30
 
 s is 95 - clz(x), so it lies in 32 to 95. The routine normalizes x, takes the
-seed and runs two Newton-Raphson steps on x_h. It takes at most 40 issue
-cycles including its ``call`` and ``ret``, clobbers r1 to r7 and nothing else, and
+seed and runs two Newton-Raphson steps on x_h. It takes 46 issue cycles
+including its ``call`` and ``ret``, clobbers r1 to r7 and nothing else, and
 of x = 0 it returns y = 2^32 - 1 with RECIP set.
+
+``mulhi`` (``ucode/lib.s``) takes x in r1 (signed), y in r2 (bits 31:0,
+unsigned) and k in r3 (32 to 95) and returns floor(x y / 2^k) in r1, exactly.
+It clobbers r1 to r6 and takes 14 issue cycles including ``call`` and
+``ret``.
 
 Register conventions
 --------------------
@@ -240,7 +245,9 @@ is global. ``.default name, fallback`` makes a call of an undefined ``name``
 go to ``fallback``. The main program uses it so that it runs before the
 Allan and ensemble sections exist. The fallback of ``avar_epoch`` returns at
 once, and the fallback of ``ens_epoch`` is the ensemble with A as its sole
-active member (weight 2^30), so r40 = r32.
+active member (weight 2^30). Its A runs at f_A = g (D_prev - D_base) against
+the ensemble, so r42 holds that value and r40 = r32 - Q, where Q (2^-32 ns)
+grows each epoch by the f_A of the last interval times the interval.
 
 ============ ============================================================= ============
 register     content                                                       format
@@ -256,7 +263,25 @@ r38          e_T, output time (ToD) against GNSS                           phase
 r39          epoch count since reset (wraps at 2^64)                       integer
 r40          x_EG, ensemble time against GNSS (written by ``ens_epoch``)   phase
 r41          ensemble status: bit 0 x_EG valid (written by ``ens_epoch``)  bits
+r42          f_A, A's frequency against the ensemble over the interval     fraction
+             that began at this epoch's tick, including every DAC change
+             fed forward so far (written by ``ens_epoch``)
 ============ ============================================================= ============
+
+The servo changes the DAC after ``ens_epoch`` has run, and the new code is
+sent at the next tick. ``ens_epoch`` of the next epoch therefore feeds the
+change forward, as g (D - D_prev), from the ``skd_srv`` words below. The
+servo itself adds that change for the interval after the next tick.
+
+======= ======================================================== ==========
+ls word content                                                  format
+======= ======================================================== ==========
+0x101   g, EFC gain per DAC LSB                                  fraction,
+                                                                 unsigned
+0x104   D_base, the DAC code at which A runs free of steering    code
+0x141   D_prev, the DAC code written by the last servo run,      code
+        which is the code in force from this epoch's tick
+======= ======================================================== ==========
 
 Number formats
 --------------
@@ -270,6 +295,7 @@ name        unit of one LSB              note
 phase       2^-16 ns, signed 64 bits     the fine unit of the timestamp path
 frequency   2^-32 ns per epoch, signed   phase change per epoch with 16 more bits
 rate        2^-48, signed                fractional frequency, as ``loop_rate``
+fraction    2^-64, signed                fractional frequency inside the program
 weight      2^-30, unsigned              ensemble weights sum to exactly 2^30
 =========== ============================ =============================================
 
