@@ -54,6 +54,7 @@ class AvarStateModel:
 
     def __init__(self, levels):
         self.levels = levels
+        self.interval_us = 10
         self.reset()
 
     def reset(self):
@@ -141,6 +142,8 @@ class AvarStateModel:
             return self.valid_bits
         if addr == LS_FLOOR:
             return self.floor
+        if addr == LS_INTERVAL:
+            return self.interval_us
         if LS_SCRATCH <= addr < LS_SCRATCH + 3:
             return self.scratch[addr - LS_SCRATCH]
         if LS_TAU0 <= addr < LS_TAU0 + 4:
@@ -226,7 +229,7 @@ class AvarBench:
         self.levels = int(dut.N_TAU.value)
         self.rng = random.Random(seed)
         self.model = AvarStateModel(self.levels)
-        self.interval = 10
+        self.interval = self.model.interval_us
 
     async def start(self):
         dut = self.dut

@@ -1,0 +1,576 @@
+; ENSEMBLE
+; Word addresses of skd_ens, its member blocks (A = 0, B = 1) and the
+; Allan words it reads.
+.equ    EN_PHASE, 0x200
+.equ    EN_DAC_DELTA, 0x201
+.equ    EN_GAINS, 0x202
+.equ    EN_CAP, 0x203
+.equ    EN_KSIGMA2, 0x204
+.equ    EN_DROP_EPOCHS, 0x205
+.equ    EN_MIN_PAIRS, 0x206
+.equ    EN_EFC_GAIN, 0x207
+.equ    EN_CHECK, 0x208
+.equ    EN_STATUS, 0x209
+.equ    EN_A, 0x210
+.equ    EN_B, 0x220
+.equ    EN_WEIGHT, 0
+.equ    EN_FREQ, 1
+.equ    EN_FREQ_GNSS, 2
+.equ    EN_REF_LAST, 3
+.equ    EN_GNSS_LAST, 4
+.equ    EN_VARIANCE, 5
+.equ    EN_DROP, 6
+.equ    EN_FLAGS, 7
+.equ    EN_DEFAULT, 8
+.equ    EN_AV_INTERVAL, 0x304
+.equ    EN_AV_TAU0, 0x308
+.equ    EN_AV_PAIRS0, 0x406
+.equ    EN_ONE, 0x40000000
+.equ    EN_HALF, 0x20000000
+
+; register names of the section
+.reg    fa, r8
+.reg    fb, r9
+.reg    fga, r10
+.reg    fgb, r11
+.reg    xlast, r12
+.reg    galast, r13
+.reg    gblast, r14
+.reg    flaga, r15
+.reg    flagb, r16
+.reg    dropa, r17
+.reg    dropb, r18
+.reg    x0, r19
+.reg    gains, r21
+.reg    cap, r22
+.reg    k2, r23
+.reg    dropn, r24
+.reg    inorm, r25
+.reg    ishift, r26
+.reg    va, r50
+.reg    vb, r51
+.reg    ga, r52
+.reg    gb, r53
+.reg    dxb, r54
+.reg    xb, r55
+.reg    availb, r56
+.reg    acta, r57
+.reg    actb, r58
+.reg    wa, r59
+.reg    wb, r60
+.reg    status, r61
+
+; EPOCH ENTRY
+; AT1 update of the ensemble phase, weights, step test and frequencies.
+; Leaves r40 = x_EG and r41 = its validity.
+ens_epoch:
+        ld      fa, EN_A+EN_FREQ
+        ld      fb, EN_B+EN_FREQ
+        ld      fga, EN_A+EN_FREQ_GNSS
+        ld      fgb, EN_B+EN_FREQ_GNSS
+        ld      xlast, EN_B+EN_REF_LAST
+        ld      galast, EN_A+EN_GNSS_LAST
+        ld      gblast, EN_B+EN_GNSS_LAST
+        ld      flaga, EN_A+EN_FLAGS
+        ld      flagb, EN_B+EN_FLAGS
+        ld      dropa, EN_A+EN_DROP
+        ld      dropb, EN_B+EN_DROP
+        ld      x0, EN_PHASE
+        ld      r20, EN_DAC_DELTA
+        ld      gains, EN_GAINS
+        ld      cap, EN_CAP
+        ld      k2, EN_KSIGMA2
+        ld      dropn, EN_DROP_EPOCHS
+        ld      r27, EN_AV_INTERVAL
+        ld      r28, EN_AV_PAIRS0
+        ld      r29, EN_MIN_PAIRS
+        ld      r30, EN_EFC_GAIN
+        li      r31, 1000
+        li      r3, 1
+        li      status, 0
+
+        ; interval in ns and its square, normalized
+        andi    flaga, flaga, 3         ; unavailable and stepped are per epoch
+        andi    flagb, flagb, 3
+        max     r27, r27, r3            ; at least 1 us before the first interval
+        nop     2
+        mul     r27, r27.lu, r31.lu     ; I in ns
+        nop     4
+        mul     r1, r27.lu, r27.lu      ; I^2
+        mul     r2, r30.ls, r27.lu, 24  ; EFC step, frequency units per DAC LSB
+        nop     3
+        clz     ishift, r1
+        nop     2
+        shlv    inorm, r1, ishift
+        mul     r2, r2.ls, r20.ls       ; feed-forward of the last DAC change
+        nop     4
+        add     fa, fa, r2
+        add     fga, fga, r2
+
+        ; drop countdown
+        sltu    r3, r0, dropa
+        sltu    r4, r0, dropb
+        nop     2
+        sub     dropa, dropa, r3
+        sub     dropb, dropb, r4
+
+        ; measurements, B against A in 2^-32 ns
+        shr     r5, r35, 2
+        andi    r6, flagb, 1            ; B's last reading is known
+        subs    xb, r0, r34
+        nop     1
+        andi    r5, r5, 1
+        shls    xb, xb, 16
+        nop     1
+        and     availb, r5, r6
+        nop     2
+        sub     dxb, xb, xlast
+        mov     ga, fa
+        nop     1
+        sub     gb, fb, dxb
+
+        ; variances at the epoch interval, measured or default
+        max     r29, r29, r0
+        li      r3, 1
+        nop     2
+        max     r29, r29, r3
+        nop     2
+        sltu    r4, r28, r29            ; too few pairs
+        nop     2
+        beqz    r4, ens_measured
+        ori     status, status, 2
+        ld      r1, EN_A+EN_DEFAULT
+        ld      r20, EN_B+EN_DEFAULT
+        nop     3
+        br      ens_variance
+ens_measured:
+        ld      r1, EN_AV_TAU0+1
+        ld      r20, EN_AV_TAU0+2
+        nop     3
+        shr     r1, r1, 32
+ens_variance:
+        nop     2
+        call    ens_var
+        mov     va, r1
+        li      r3, -1
+        nop     2
+        shr     r3, r3, 32
+        nop     2
+        and     r1, r20, r3
+        nop     2
+        call    ens_var
+        mov     vb, r1
+        nop     2
+        st      va, EN_A+EN_VARIANCE
+        st      vb, EN_B+EN_VARIANCE
+
+        ; active members and their weights
+        sltu    acta, r0, dropa
+        nop     2
+        xori    acta, acta, 1
+        sltu    actb, r0, dropb
+        nop     2
+        xori    actb, actb, 1
+        nop     2
+        and     actb, actb, availb
+        nop     2
+        call    ens_weights
+
+        ; step test, only with both members active
+        and     r3, acta, actb
+        nop     2
+        beqz    r3, ens_update
+        call    ens_mean
+        mov     r62, r1                 ; weighted mean of g
+        nop     2
+        sub     r1, ga, r62
+        mov     r2, va
+        call    ens_test
+        mov     r63, r1                 ; A is a candidate
+        sub     r1, gb, r62
+        mov     r2, vb
+        call    ens_test
+        or      r3, r63, r1
+        mov     r4, r1                  ; B is a candidate
+        nop     1
+        beqz    r3, ens_update
+        ori     status, status, 8
+
+        ; which member stepped: GNSS decides while it is valid
+        andi    r5, r35, 3
+        and     r6, flaga, flagb
+        nop     2
+        xori    r5, r5, 3
+        andi    r6, r6, 2
+        nop     2
+        bnez    r5, ens_drop
+        beqz    r6, ens_drop
+        ori     status, status, 4
+        sub     r1, r32, galast
+        sub     r2, r33, gblast
+        nop     2
+        shls    r1, r1, 16
+        shls    r2, r2, 16
+        nop     2
+        subs    r1, r1, fga             ; innovation of A against GNSS
+        subs    r2, r2, fgb
+        nop     2
+        subs    r5, r0, r1
+        subs    r6, r0, r2
+        nop     2
+        max     r1, r1, r5
+        max     r2, r2, r6
+        nop     2
+        slt     r4, r1, r2              ; B stepped if its innovation is larger
+        nop     2
+        xori    r63, r4, 1
+ens_drop:
+        nop     2
+        beqz    r63, ens_drop_b
+        mov     dropa, dropn
+        li      acta, 0
+        ori     flaga, flaga, 8
+ens_drop_b:
+        nop     2
+        beqz    r4, ens_reweigh
+        mov     dropb, dropn
+        li      actb, 0
+        ori     flagb, flagb, 8
+ens_reweigh:
+        nop     2
+        call    ens_weights
+
+        ; ensemble phase
+ens_update:
+        or      r3, acta, actb
+        nop     2
+        bnez    r3, ens_weighted
+        ori     status, status, 1       ; every member dropped, coast on A
+        mov     r1, fa
+        br      ens_phase
+ens_weighted:
+        call    ens_mean
+ens_phase:
+        mov     r20, r1                 ; change of x0 this epoch
+        andi    r3, gains, 31           ; KF
+        shr     r4, gains, 8
+        sltu    r5, r0, dropa
+        sltu    r6, r0, dropb
+        add     x0, x0, r20
+        andi    r4, r4, 31              ; KR
+
+        ; filter shift and rounding of each member, KR while dropped
+        mov     r48, r3
+        mov     r49, r3
+        nop     1
+        beqz    r5, ens_gain_a
+        mov     r48, r4
+ens_gain_a:
+        nop     2
+        beqz    r6, ens_gain_b
+        mov     r49, r4
+ens_gain_b:
+        li      r28, 1
+        nop     2
+        shlv    r29, r28, r48
+        shlv    r30, r28, r49
+        nop     2
+        shr     r29, r29, 1
+        shr     r30, r30, 1
+
+        ; frequencies against the ensemble, rounded
+        sub     r1, r20, fa
+        mov     r62, fb                 ; f_B before its update
+        nop     1
+        adds    r1, r1, r29
+        nop     2
+        sarv    r1, r1, r48
+        nop     2
+        add     fa, fa, r1
+        beqz    availb, ens_freq_b_done
+        add     r1, dxb, r20
+        nop     2
+        sub     r1, r1, fb
+        nop     2
+        adds    r1, r1, r30
+        nop     2
+        sarv    r1, r1, r49
+        nop     2
+        add     fb, fb, r1
+ens_freq_b_done:
+
+        ; B's last reading, measured or predicted
+        andi    r1, r35, 4
+        andi    r2, flagb, 1
+        sub     r62, r62, r20
+        nop     1
+        bnez    r1, ens_ref_measured
+        beqz    r2, ens_ref_done
+        add     xlast, xlast, r62
+        br      ens_ref_done
+ens_ref_measured:
+        mov     xlast, xb
+        ori     flagb, flagb, 1
+ens_ref_done:
+
+        ; frequencies against GNSS
+        andi    r1, r35, 1
+        andi    r2, flaga, 2
+        nop     2
+        beqz    r1, ens_gnss_a_done
+        beqz    r2, ens_gnss_a_done
+        sub     r1, r32, galast
+        nop     2
+        shls    r1, r1, 16
+        nop     2
+        subs    r1, r1, fga
+        nop     2
+        adds    r1, r1, r29
+        nop     2
+        sarv    r1, r1, r48
+        nop     2
+        add     fga, fga, r1
+ens_gnss_a_done:
+        andi    r1, r35, 2
+        andi    r2, flagb, 2
+        nop     2
+        beqz    r1, ens_gnss_b_done
+        beqz    r2, ens_gnss_b_done
+        sub     r1, r33, gblast
+        nop     2
+        shls    r1, r1, 16
+        nop     2
+        subs    r1, r1, fgb
+        nop     2
+        adds    r1, r1, r30
+        nop     2
+        sarv    r1, r1, r49
+        nop     2
+        add     fgb, fgb, r1
+ens_gnss_b_done:
+
+        ; flags: reading known, GNSS reading valid, unavailable, stepped
+        andi    r1, r35, 1
+        andi    r2, r35, 2
+        andi    flaga, flaga, 9
+        andi    flagb, flagb, 9
+        shl     r1, r1, 1
+        xori    r3, availb, 1
+        ori     flaga, flaga, 1
+        or      flagb, flagb, r2
+        shl     r3, r3, 2
+        or      flaga, flaga, r1
+        nop     1
+        or      flagb, flagb, r3
+
+        ; state back to the unit, then the weight check
+        st      fa, EN_A+EN_FREQ
+        st      fb, EN_B+EN_FREQ
+        st      fga, EN_A+EN_FREQ_GNSS
+        st      fgb, EN_B+EN_FREQ_GNSS
+        st      xlast, EN_B+EN_REF_LAST
+        st      r32, EN_A+EN_GNSS_LAST
+        st      r33, EN_B+EN_GNSS_LAST
+        st      flaga, EN_A+EN_FLAGS
+        st      flagb, EN_B+EN_FLAGS
+        st      dropa, EN_A+EN_DROP
+        st      dropb, EN_B+EN_DROP
+        st      wa, EN_A+EN_WEIGHT
+        st      wb, EN_B+EN_WEIGHT
+        st      x0, EN_PHASE
+        st      r0, EN_DAC_DELTA
+        st      status, EN_STATUS
+        st      r0, EN_CHECK
+
+        ; ensemble time against GNSS, in phase units
+        li      r1, 0x8000
+        nop     2
+        add     r1, x0, r1
+        andi    r41, r35, 1
+        nop     1
+        sar     r1, r1, 16
+        nop     2
+        sub     r40, r32, r1
+        nop     2
+        ret
+
+; VARIANCE IN PHASE UNITS
+; r1 = binary32 Allan variance. Returns r1 = sigma^2 tau0^2 in 2^-48 ns^2,
+; at least 1, using inorm and ishift of I^2.
+ens_var:
+        shr     r2, r1, 23
+        li      r4, 1
+        andi    r1, r1, 0x7FFFFF
+        andi    r2, r2, 255
+        shl     r4, r4, 23
+        nop     2
+        or      r1, r1, r4              ; mantissa with its leading one
+        beqz    r2, ens_var_tiny
+        addi    r3, r2, -70
+        nop     1
+        mul     r1, r1.lu, inorm.hu
+        sub     r3, r3, ishift          ; E - 70 - shift of I^2
+        nop     2
+        sub     r5, r0, r3
+        nop     1
+        bltz    r3, ens_var_right
+        shlsv   r1, r1, r3
+        br      ens_var_done
+ens_var_right:
+        shrv    r1, r1, r5
+        nop     2
+ens_var_done:
+        li      r4, 1
+        nop     2
+        max     r1, r1, r4
+        nop     2
+        ret
+ens_var_tiny:
+        li      r1, 1
+        nop     2
+        ret
+
+; WEIGHTS
+; From acta, actb, va, vb and cap into wa and wb, summing to 2^30 while any
+; member is active.
+ens_weights:
+        li      wa, 0
+        li      wb, 0
+        add     r3, acta, actb
+        li      r4, EN_ONE
+        nop     1
+        addi    r3, r3, -1
+        nop     2
+        bltz    r3, ens_weights_done
+        bgtz    r3, ens_weights_two
+        mov     wa, r4
+        beqz    acta, ens_weights_b_only
+        ret
+ens_weights_b_only:
+        mov     wb, r4
+        li      wa, 0
+        nop     2
+        ret
+ens_weights_two:
+        add     r1, va, vb
+        nop     2
+        call    recip                   ; 1/(V_A + V_B) = y 2^-s
+        clz     r3, vb
+        clz     r4, va
+        nop     2
+        shlv    r5, vb, r3
+        shlv    r6, va, r4
+        add     r3, r3, r2
+        add     r4, r4, r2
+        mul     r5, r5.hu, r1.lu        ; V_B y, weight of A before its shift
+        mul     r6, r6.hu, r1.lu
+        addi    r3, r3, -62
+        addi    r4, r4, -62
+        nop     2
+        shrv    wa, r5, r3
+        shrv    wb, r6, r4
+        li      r7, EN_ONE
+        nop     2
+        min     wa, wa, r7
+        nop     2
+        sub     r1, r7, wa
+        nop     2
+        min     wb, wb, r1
+
+        ; cap over the active members, at least 2^29 with two
+        li      r2, EN_HALF
+        nop     2
+        max     r2, cap, r2
+        nop     2
+        sub     r3, r2, wa
+        sub     r4, r2, wb
+        sub     r5, r7, r2              ; what the other member keeps
+        nop     1
+        bgez    r3, ens_cap_b
+        mov     wa, r2
+        mov     wb, r5
+        br      ens_remainder
+ens_cap_b:
+        bgez    r4, ens_remainder
+        mov     wb, r2
+        mov     wa, r5
+        nop     1
+
+        ; remainder to the largest weight below the cap, then the other
+ens_remainder:
+        nop     2
+        add     r1, wa, wb
+        slt     r6, wa, wb              ; B first when its weight is larger
+        nop     2
+        sub     r1, r7, r1              ; remainder
+        sub     r3, r2, wa              ; room of A
+        sub     r4, r2, wb
+        bnez    r6, ens_rem_b_first
+        min     r5, r1, r3
+        nop     2
+        add     wa, wa, r5
+        sub     r1, r1, r5
+        nop     2
+        min     r5, r1, r4
+        nop     2
+        add     wb, wb, r5
+        nop     2
+        ret
+ens_rem_b_first:
+        min     r5, r1, r4
+        nop     2
+        add     wb, wb, r5
+        sub     r1, r1, r5
+        nop     2
+        min     r5, r1, r3
+        nop     2
+        add     wa, wa, r5
+ens_weights_done:
+        nop     2
+        ret
+
+; WEIGHTED MEAN
+; r1 = sum of floor(w g / 2^30) over A and B, with g 64-bit signed.
+ens_mean:
+        mul     r1, wa.lu, ga.hs
+        mul     r2, wa.lu, ga.lu
+        mul     r3, wb.lu, gb.hs
+        mul     r4, wb.lu, gb.lu
+        li      r5, EN_HALF             ; rounding of the 2^30 shift
+        nop     1
+        shl     r1, r1, 2
+        add     r2, r2, r5
+        shl     r3, r3, 2
+        add     r4, r4, r5
+        shr     r2, r2, 30
+        nop     1
+        shr     r4, r4, 30
+        add     r1, r1, r2
+        nop     1
+        add     r3, r3, r4
+        nop     2
+        add     r1, r1, r3
+        nop     2
+        ret
+
+; STEP TEST
+; r1 = prediction error in 2^-32 ns, r2 = V in 2^-48 ns^2. Returns r1 = 1
+; when e^2 > k^2 V, with e taken in 2^-24 ns and clamped to 2^32 - 1.
+ens_test:
+        subs    r3, r0, r1
+        li      r5, -1
+        mulsl   r6, r2.hu, k2.lu, 24
+        mul     r7, r2.lu, k2.lu, 8
+        max     r1, r1, r3
+        shr     r5, r5, 32
+        nop     1
+        shr     r1, r1, 8
+        nop     2
+        min     r1, r1, r5
+        adds    r6, r6, r7              ; k^2 V, saturated
+        nop     1
+        mul     r1, r1.lu, r1.lu
+        nop     4
+        sltu    r1, r6, r1
+        nop     2
+        ret
