@@ -1,0 +1,84 @@
+// Bound checker for skd_lbk: injection, gate, record path and register handshake.
+module skd_lbk_checker #(
+    parameter N_CH = 18
+) (
+    input logic            clk,
+    input logic            rst,
+    input logic            accept,
+    input logic            open,
+    input logic            s_fine_valid,
+    input logic            m_corr_valid,
+    input logic            m_corr_gate,
+    input logic [    93:0] m_corr_time,
+    input logic [    23:0] m_corr_latency,
+    input logic            m_corr_lat_range,
+    input logic [    23:0] lat_max,
+    input logic            gate_active,
+    input logic [    93:0] gate_end_time,
+    input logic            s_decision_valid,
+    input logic            lbk_pulse,
+    input logic [     7:0] lbk_fine,
+    input logic [N_CH-1:0] lbk_sel,
+    input logic            s_reg_req,
+    input logic            s_reg_ack,
+    input logic            s_reg_err,
+    input logic [    31:0] s_reg_rdata
+);
+
+  localparam logic [23:0] LAT_SPAN = 24'd2184528;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (
+        @(posedge clk) rst |-> !lbk_pulse && lbk_sel == '0 && !m_corr_valid && !s_reg_ack);
+
+  // INJECTION
+  a_select_onehot :
+  assert property (@(posedge clk) disable iff (rst) lbk_pulse |-> $onehot(lbk_sel));
+  a_select_idle :
+  assert property (@(posedge clk) disable iff (rst) !lbk_pulse |-> lbk_sel == '0 && lbk_fine == '0);
+  a_one_open :
+  assert property (@(posedge clk) disable iff (rst) lbk_pulse |-> !$past(open));
+  a_pulse_opens :
+  assert property (@(posedge clk) disable iff (rst) lbk_pulse |-> open);
+
+  // GATE
+  a_gate_only_open :
+  assert property (@(posedge clk) disable iff (rst) gate_active |-> open);
+  a_gate_end_stable :
+  assert property (@(posedge clk) disable iff (rst) gate_active && $past(
+      gate_active
+  ) |-> $stable(
+      gate_end_time
+  ));
+  a_tag_before_end :
+  assert property (
+        @(posedge clk) disable iff (rst) m_corr_gate |-> m_corr_valid && m_corr_time <= gate_end_time);
+  a_decision_while_open :
+  assert property (@(posedge clk) disable iff (rst) s_decision_valid && accept |-> open);
+
+  // RECORD PATH
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (rst) s_fine_valid && accept |-> ##6 m_corr_valid);
+  a_no_extra_record :
+  assert property (@(posedge clk) disable iff (rst) m_corr_valid |-> $past(
+      s_fine_valid && accept, 6
+  ));
+  a_latency_span :
+  assert property (@(posedge clk) disable iff (rst) m_corr_valid |-> m_corr_latency <= LAT_SPAN);
+  a_latency_flag :
+  assert property (
+        @(posedge clk) disable iff (rst)
+        m_corr_valid && m_corr_latency != LAT_SPAN && m_corr_latency != '0 |-> !m_corr_lat_range);
+  a_lat_max_bound :
+  assert property (@(posedge clk) disable iff (rst) m_corr_valid |-> m_corr_latency <= lat_max);
+
+  // HOST REGISTERS
+  a_ack_two_cycles :
+  assert property (@(posedge clk) disable iff (rst) s_reg_req && accept |-> ##2 s_reg_ack);
+  a_ack_has_request :
+  assert property (@(posedge clk) disable iff (rst) s_reg_ack |-> $past(s_reg_req && accept, 2));
+  a_idle_data :
+  assert property (@(posedge clk) disable iff (rst) !s_reg_ack |-> !s_reg_err && s_reg_rdata == '0);
+
+endmodule

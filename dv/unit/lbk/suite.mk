@@ -1,0 +1,12 @@
+TOPLEVEL := skd_lbk
+SOURCES  := rtl/lbk/skd_lbk.v rtl/lbk/skd_lbk_corr.v rtl/lbk/skd_lbk_regs.v \
+            rtl/lbk/skd_lbk_sched.v rtl/lbk/skd_lbk_track.v
+CHECKERS := dv/checkers/skd_lbk_checker.sv dv/checkers/skd_lbk_bind.sv
+VARIANTS := large small
+
+ifeq ($(VARIANT),large)
+PARAMS := N_IN=16
+endif
+ifeq ($(VARIANT),small)
+PARAMS := N_IN=4
+endif

@@ -1,0 +1,286 @@
+// Per-channel alpha-beta latency tracker and the latency table in use.
+`include "skd_defines.vh"
+
+module skd_lbk_track #(
+    parameter N_CH = 18
+) (
+    input wire clk,
+    input wire rst,
+
+    // GAINS (applied at the epoch tick)
+    input wire [3:0] gain_alpha_shift,
+    input wire [3:0] gain_beta_shift,
+
+    // HOST LOAD OF AN INITIAL LATENCY
+    input wire                  load_valid,
+    input wire [ `SKD_CH_W-1:0] load_channel,
+    input wire [`SKD_LAT_W-1:0] load_value,
+
+    // MEASUREMENTS AND COASTS
+    input wire                 sample_valid,
+    input wire [`SKD_CH_W-1:0] sample_channel,
+    input wire [         31:0] sample_value,
+    input wire [     N_CH-1:0] coast_set,
+
+    // STATE
+    output wire [        N_CH*32-1:0] estimate_flat,
+    output wire [        N_CH*32-1:0] drift_flat,
+    output wire [N_CH*`SKD_LAT_W-1:0] lat_use_flat,
+    output wire [           N_CH-1:0] lat_range_flat,
+    output reg                        lat_write,
+    output reg  [     `SKD_LAT_W-1:0] lat_write_value
+);
+
+  localparam LAT_W = `SKD_LAT_W;
+  localparam SEL_W = $clog2(N_CH);
+  localparam integer CH_COUNT_INDEX = N_CH;
+  localparam [`SKD_CH_W-1:0] CH_COUNT = CH_COUNT_INDEX[`SKD_CH_W-1:0];
+  localparam CH_W = `SKD_CH_W;
+  localparam WORD_W = 32;
+  localparam WIDE_W = 34;
+  localparam [LAT_W-1:0] LAT_SPAN = 24'd2184528;  // 16 coarse periods
+  localparam [WIDE_W-1:0] LAT_SPAN_WIDE = {{(WIDE_W - LAT_W) {1'b0}}, LAT_SPAN};
+  localparam signed [WIDE_W-1:0] WORD_MAX = 34'sh0_7FFF_FFFF;
+  localparam signed [WIDE_W-1:0] WORD_MIN = -34'sh0_8000_0000;
+
+  // STEPS OF ONE TRACKER OPERATION
+  localparam [3:0] STEP_DRIFT_ROUND = 4'd1;
+  localparam [3:0] STEP_DRIFT_SHIFT = 4'd2;
+  localparam [3:0] STEP_PREDICT = 4'd3;
+  localparam [3:0] STEP_RESIDUAL = 4'd4;
+  localparam [3:0] STEP_GAIN_ROUND = 4'd5;
+  localparam [3:0] STEP_GAIN_SHIFT = 4'd6;
+  localparam [3:0] STEP_ESTIMATE = 4'd7;
+  localparam [3:0] STEP_HALF_ROUND = 4'd8;
+  localparam [3:0] STEP_HALF_SHIFT = 4'd9;
+  localparam [3:0] STEP_LIVE = 4'd10;
+  localparam [3:0] STEP_CLAMP = 4'd11;
+  localparam [3:0] STEP_WRITE = 4'd12;
+
+  function [WORD_W-1:0] saturate;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > WORD_MAX) begin
+        saturate = WORD_MAX[WORD_W-1:0];
+      end else if (value < WORD_MIN) begin
+        saturate = WORD_MIN[WORD_W-1:0];
+      end else begin
+        saturate = value[WORD_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [WIDE_W-1:0] widen;
+    input [WORD_W-1:0] value;
+    begin
+      widen = {{(WIDE_W - WORD_W) {value[WORD_W-1]}}, value};
+    end
+  endfunction
+
+  function [WIDE_W-1:0] round_bias;
+    input [4:0] shift;
+    begin
+      round_bias = (shift == 5'd0) ? {WIDE_W{1'b0}} : ({{(WIDE_W - 1) {1'b0}}, 1'b1} << (shift - 5'd1));
+    end
+  endfunction
+
+  // CHANNEL STATE
+  reg [WORD_W-1:0] estimate_reg[0:N_CH-1];
+  reg [WORD_W-1:0] drift_reg   [0:N_CH-1];
+  reg [ LAT_W-1:0] lat_use_reg [0:N_CH-1];
+  reg [  N_CH-1:0] lat_range_reg;
+
+  genvar channel;
+  generate
+    for (channel = 0; channel < N_CH; channel = channel + 1) begin : g_flat
+      assign estimate_flat[channel*WORD_W+:WORD_W] = estimate_reg[channel];
+      assign drift_flat[channel*WORD_W+:WORD_W]    = drift_reg[channel];
+      assign lat_use_flat[channel*LAT_W+:LAT_W]    = lat_use_reg[channel];
+    end
+  endgenerate
+
+  assign lat_range_flat = lat_range_reg;
+
+  // WORK QUEUE
+  reg     [  N_CH-1:0] coast_pending_reg;
+  reg                  sample_pending_reg;
+  reg     [  CH_W-1:0] sample_channel_reg;
+  reg     [WORD_W-1:0] sample_value_reg;
+  reg     [  N_CH-1:0] coast_lowest;
+  reg     [  CH_W-1:0] coast_index;
+  integer              scan;
+
+  always @* begin
+    coast_lowest = {N_CH{1'b0}};
+    coast_index  = {CH_W{1'b0}};
+    for (scan = N_CH - 1; scan >= 0; scan = scan - 1) begin
+      if (coast_pending_reg[scan]) begin
+        coast_lowest = {{(N_CH - 1) {1'b0}}, 1'b1} << scan;
+        coast_index  = scan[CH_W-1:0];
+      end
+    end
+  end
+
+  // OPERATION REGISTERS
+  reg                     op_active_reg;
+  reg        [       3:0] step_reg;
+  reg        [  CH_W-1:0] op_channel_reg;
+  reg                     op_update_reg;
+  reg                     op_killed_reg;
+  reg        [       3:0] alpha_shift_reg;
+  reg        [       3:0] beta_shift_reg;
+  reg        [WORD_W-1:0] measure_reg;
+  reg        [WORD_W-1:0] old_estimate_reg;
+  reg        [WORD_W-1:0] old_drift_reg;
+  reg signed [WIDE_W-1:0] work_reg;
+  reg        [WORD_W-1:0] predict_reg;
+  reg        [WORD_W-1:0] residual_reg;
+  reg        [WORD_W-1:0] new_estimate_reg;
+  reg        [WORD_W-1:0] new_drift_reg;
+  reg        [ LAT_W-1:0] new_lat_reg;
+  reg                     new_range_reg;
+  wire                    pick;
+  wire                    pick_sample;
+  wire       [  CH_W-1:0] pick_channel;
+  wire                    write_back;
+  wire                    kill;
+
+  assign pick = !op_active_reg && (sample_pending_reg || coast_pending_reg != {N_CH{1'b0}});
+  assign pick_sample = sample_pending_reg;
+  assign pick_channel = pick_sample ? sample_channel_reg : coast_index;
+  assign write_back = op_active_reg && step_reg == STEP_WRITE && !load_valid;
+  assign kill = load_valid &&
+      ((op_active_reg && load_channel == op_channel_reg) || (pick && load_channel == pick_channel));
+
+
+  always @(posedge clk) begin
+    if (rst) begin
+      coast_pending_reg  <= {N_CH{1'b0}};
+      sample_pending_reg <= 1'b0;
+      sample_channel_reg <= {CH_W{1'b0}};
+      sample_value_reg   <= {WORD_W{1'b0}};
+      op_active_reg      <= 1'b0;
+      step_reg           <= 4'd0;
+      op_channel_reg     <= {CH_W{1'b0}};
+      op_update_reg      <= 1'b0;
+      op_killed_reg      <= 1'b0;
+    end else begin
+      coast_pending_reg <= (coast_pending_reg & ~((pick && !pick_sample) ? coast_lowest : {N_CH{1'b0}})) |
+          coast_set;
+
+      if (sample_valid) begin
+        sample_pending_reg <= 1'b1;
+        sample_channel_reg <= sample_channel;
+        sample_value_reg   <= sample_value;
+      end else if (pick && pick_sample) begin
+        sample_pending_reg <= 1'b0;
+      end
+
+      if (pick) begin
+        op_active_reg  <= 1'b1;
+        step_reg       <= STEP_DRIFT_ROUND;
+        op_channel_reg <= pick_channel;
+        op_update_reg  <= pick_sample;
+        op_killed_reg  <= kill;
+      end else if (op_active_reg) begin
+        if (kill) begin
+          op_killed_reg <= 1'b1;
+        end
+        if (step_reg == STEP_WRITE) begin
+          if (!load_valid) begin
+            op_active_reg <= 1'b0;
+            step_reg      <= 4'd0;
+          end
+        end else begin
+          step_reg <= step_reg + 4'd1;
+        end
+      end
+    end
+  end
+
+  // DATAPATH
+  // One add or one shift per step. The shifts take their own step, because a
+  // barrel shift behind a 34-bit add would not close at the clock.
+  always @(posedge clk) begin
+    if (pick) begin
+      measure_reg      <= sample_value_reg;
+      old_estimate_reg <= estimate_reg[pick_channel[SEL_W-1:0]];
+      old_drift_reg    <= drift_reg[pick_channel[SEL_W-1:0]];
+      alpha_shift_reg  <= gain_alpha_shift;
+      beta_shift_reg   <= gain_beta_shift;
+    end
+    case (step_reg)
+      STEP_DRIFT_ROUND: work_reg <= widen(old_drift_reg) + round_bias({1'b0, beta_shift_reg});
+      STEP_DRIFT_SHIFT: work_reg <= work_reg >>> beta_shift_reg;
+      STEP_PREDICT: predict_reg <= saturate(widen(old_estimate_reg) + work_reg);
+      STEP_RESIDUAL: residual_reg <= saturate(widen(measure_reg) - widen(predict_reg));
+      STEP_GAIN_ROUND: begin
+        work_reg <= widen(residual_reg) + round_bias({1'b0, alpha_shift_reg});
+        new_drift_reg <= op_update_reg ? saturate(
+            widen(old_drift_reg) + widen(residual_reg)
+        ) : old_drift_reg;
+      end
+      STEP_GAIN_SHIFT: work_reg <= work_reg >>> alpha_shift_reg;
+      STEP_ESTIMATE:
+      new_estimate_reg <= op_update_reg ? saturate(widen(predict_reg) + work_reg) : predict_reg;
+      STEP_HALF_ROUND: work_reg <= widen(new_drift_reg) + round_bias({1'b0, beta_shift_reg} + 5'd1);
+      STEP_HALF_SHIFT: work_reg <= work_reg >>> ({1'b0, beta_shift_reg} + 5'd1);
+      STEP_LIVE: work_reg <= widen(new_estimate_reg) + work_reg;
+      STEP_CLAMP: begin
+        if (work_reg[WIDE_W-1]) begin
+          new_lat_reg   <= {LAT_W{1'b0}};
+          new_range_reg <= 1'b1;
+        end else if (work_reg > LAT_SPAN_WIDE) begin
+          new_lat_reg   <= LAT_SPAN;
+          new_range_reg <= 1'b1;
+        end else begin
+          new_lat_reg   <= work_reg[LAT_W-1:0];
+          new_range_reg <= 1'b0;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // TABLE WRITES
+  // A host load wins over a tracker write in the same cycle, and a load to
+  // the channel of a running operation discards that operation's result.
+  wire                load_range;
+  wire    [LAT_W-1:0] load_lat;
+  integer             index;
+
+  assign load_range = load_value > LAT_SPAN;
+  assign load_lat   = load_range ? LAT_SPAN : load_value;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (index = 0; index < N_CH; index = index + 1) begin
+        estimate_reg[index] <= {WORD_W{1'b0}};
+        drift_reg[index]    <= {WORD_W{1'b0}};
+        lat_use_reg[index]  <= {LAT_W{1'b0}};
+      end
+      lat_range_reg   <= {N_CH{1'b0}};
+      lat_write       <= 1'b0;
+      lat_write_value <= {LAT_W{1'b0}};
+    end else begin
+      lat_write <= 1'b0;
+      if (load_valid && load_channel < CH_COUNT) begin
+        estimate_reg[load_channel[SEL_W-1:0]]  <= {{(WORD_W - LAT_W) {1'b0}}, load_value};
+        drift_reg[load_channel[SEL_W-1:0]]     <= {WORD_W{1'b0}};
+        lat_use_reg[load_channel[SEL_W-1:0]]   <= load_lat;
+        lat_range_reg[load_channel[SEL_W-1:0]] <= load_range;
+        lat_write                              <= 1'b1;
+        lat_write_value                        <= load_lat;
+      end else if (write_back && !op_killed_reg) begin
+        estimate_reg[op_channel_reg[SEL_W-1:0]]  <= new_estimate_reg;
+        drift_reg[op_channel_reg[SEL_W-1:0]]     <= new_drift_reg;
+        lat_use_reg[op_channel_reg[SEL_W-1:0]]   <= new_lat_reg;
+        lat_range_reg[op_channel_reg[SEL_W-1:0]] <= new_range_reg;
+        lat_write                                <= 1'b1;
+        lat_write_value                          <= new_lat_reg;
+      end
+    end
+  end
+
+endmodule
