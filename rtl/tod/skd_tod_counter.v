@@ -1,0 +1,301 @@
+// Time-of-day counter: increment select, segmented accumulator and offset adders.
+module skd_tod_counter (
+    input wire clk,
+    input wire rst,
+
+    // INCREMENTS FROM THE FORMER
+    input wire        inc_commit,
+    input wire [51:0] inc_base,
+    input wire [51:0] inc_plus,
+    input wire [51:0] inc_minus,
+    input wire [51:0] inc_rem,
+    input wire        slew_start,
+    input wire        slew_negative,
+    input wire [31:0] slew_count,
+
+    // STEP OFFSETS
+    input wire        offset_switch,
+    input wire [47:0] grid_offset_sec,
+    input wire [29:0] grid_offset_ns,
+    input wire [15:0] grid_offset_frac,
+    input wire [47:0] total_offset_sec,
+    input wire [29:0] total_offset_ns,
+    input wire [15:0] total_offset_frac,
+
+    // TIME AT STAGE 8
+    output wire [47:0] grid_frame_sec,
+    output wire [29:0] grid_frame_ns,
+    output wire [15:0] grid_frame_frac,
+    output wire [47:0] time_sec,
+    output wire [29:0] time_ns,
+    output wire [15:0] time_frac,
+    output wire        stepped,
+    output wire        slewing,
+    output wire [31:0] slew_left
+);
+
+  // The output stage is LEAD stages after the accumulator, so stage s holds
+  // index LEAD - s while reset is high, and every stage register resets to
+  // the time of its own index (k periods, with the rate at zero).
+  localparam LEAD = 16;
+  localparam [47:0] PERIOD_FRAC = 48'd23456248059221;
+  localparam [3:0] PERIOD_SUB = 4'd4;
+  localparam [51:0] PERIOD_INC = {PERIOD_SUB, PERIOD_FRAC};
+  localparam [29:0] NS_NEAR = 30'd999999997;
+  localparam [29:0] NS_NEAR_BEFORE = 30'd999999995;
+
+  localparam [1:0] SLEW_IDLE = 2'd0;
+  localparam [1:0] SLEW_BOUND = 2'd1;
+  localparam [1:0] SLEW_REM = 2'd2;
+
+  // RESET VALUES
+  function [63:0] frac_at(input integer k);
+    reg [63:0] rest;
+    begin
+      rest = (64'd25 * k % 64'd12) << 48;
+      frac_at = rest / 64'd12;
+    end
+  endfunction
+
+  function [3:0] sub_at(input integer k);
+    reg [63:0] rest;
+    reg [63:0] digit;
+    begin
+      rest   = (64'd25 * k % 64'd12) << 48;
+      digit  = rest % 64'd12;
+      sub_at = digit[3:0];
+    end
+  endfunction
+
+  function [29:0] ns_at(input integer k);
+    integer whole;
+    begin
+      whole = (25 * k) / 12;
+      ns_at = whole[29:0];
+    end
+  endfunction
+
+  function [15:0] frac16_at(input integer k);
+    reg [63:0] frac;
+    begin
+      frac = frac_at(k);
+      frac16_at = frac[47:32];
+    end
+  endfunction
+
+  function carry_lo_at(input integer k);
+    reg [63:0] frac;
+    reg [63:0] sum;
+    begin
+      frac = frac_at(k - 1);
+      sum = {40'd0, frac[23:0]} + {40'd0, PERIOD_FRAC[23:0]} +
+          ((sub_at(k - 1) + 4 >= 12) ? 64'd1 : 64'd0);
+      carry_lo_at = sum[24];
+    end
+  endfunction
+
+  function carry_hi_at(input integer k);
+    carry_hi_at = (ns_at(k) - ns_at(k - 1) - 2) != 0;
+  endfunction
+
+  localparam [63:0] FRAC_0 = frac_at(LEAD);
+  localparam [63:0] FRAC_1 = frac_at(LEAD - 1);
+
+  // SLEW STATE
+  reg [1:0] slew_phase_reg;
+  reg [1:0] slew_phase_next;
+  reg [31:0] slew_count_reg;
+  reg [31:0] slew_count_next;
+  reg slew_negative_reg;
+  reg slew_negative_next;
+  reg [51:0] inc_reg;
+  reg [51:0] inc_next;
+
+  // ACCUMULATOR SEGMENTS
+  reg [3:0] sub_reg;
+  reg [23:0] frac_lo_reg;
+  reg carry_lo_reg;
+  reg [23:0] inc_hi_reg;
+  reg [23:0] frac_hi_reg;
+  reg carry_hi_reg;
+  reg [29:0] ns_reg;
+  reg near_reg;
+  reg carry_ns_reg;
+  reg [23:0] sec_lo_reg;
+  reg carry_sec_reg;
+  reg [23:0] sec_hi_reg;
+
+  // ALIGNMENT TO STAGE 4
+  reg [23:0] sec_lo_d1_reg;
+  reg [29:0] ns_d1_reg;
+  reg [29:0] ns_d2_reg;
+  reg [15:0] frac16_d1_reg;
+  reg [15:0] frac16_d2_reg;
+  reg [15:0] frac16_d3_reg;
+
+  // STEP FLAG, STAGES 5 TO 8
+  reg [3:0] stepped_reg;
+
+  // INCREMENT SELECT
+  always @(*) begin
+    slew_phase_next    = slew_phase_reg;
+    slew_count_next    = slew_count_reg;
+    slew_negative_next = slew_negative_reg;
+    if (inc_commit && slew_start) begin
+      slew_phase_next    = (slew_count != 32'd0) ? SLEW_BOUND : SLEW_REM;
+      slew_count_next    = slew_count;
+      slew_negative_next = slew_negative;
+    end
+
+    case (slew_phase_next)
+      SLEW_BOUND: inc_next = slew_negative_next ? inc_minus : inc_plus;
+      SLEW_REM:   inc_next = inc_rem;
+      default:    inc_next = inc_base;
+    endcase
+
+    case (slew_phase_next)
+      SLEW_BOUND: begin
+        if (slew_count_next == 32'd1) begin
+          slew_phase_next = SLEW_REM;
+        end
+        slew_count_next = slew_count_next - 32'd1;
+      end
+      SLEW_REM: slew_phase_next = SLEW_IDLE;
+      default:  slew_phase_next = SLEW_IDLE;
+    endcase
+  end
+
+  // SEGMENT 0: MOD-12 DIGIT AND FRACTION BITS 23:0
+  wire [4:0] sub_sum = {1'b0, sub_reg} + {1'b0, inc_reg[51:48]};
+  wire sub_carry = (sub_sum >= 5'd12);
+  wire [4:0] sub_wrapped = sub_carry ? sub_sum - 5'd12 : sub_sum;
+  wire [24:0] frac_lo_sum = {1'b0, frac_lo_reg} + {1'b0, inc_reg[23:0]} + {24'd0, sub_carry};
+
+  // SEGMENT 1: FRACTION BITS 47:24
+  wire [24:0] frac_hi_sum = {1'b0, frac_hi_reg} + {1'b0, inc_hi_reg} + {24'd0, carry_lo_reg};
+
+  // SEGMENT 2: NANOSECONDS
+  // The increment is 2 ns plus a carry, so a wrap at 10^9 is only possible
+  // from 999,999,997 up. That range is flagged a cycle ahead, and the wrap
+  // itself is then decided on the two low bits.
+  wire [29:0] ns_plain = ns_reg + 30'd2 + {29'd0, carry_hi_reg};
+  wire [1:0] ns_above_near = ns_reg[1:0] - 2'd1;
+  wire ns_wrap = near_reg & ((ns_above_near != 2'd0) | carry_hi_reg);
+  wire [29:0] ns_wrapped = {28'd0, ns_above_near} + {29'd0, carry_hi_reg} - 30'd1;
+  wire near_next = ~ns_wrap & (carry_hi_reg ? (ns_reg >= NS_NEAR_BEFORE - 30'd1) :
+      (ns_reg >= NS_NEAR_BEFORE));
+
+  // SEGMENTS 3 AND 4: SECONDS
+  wire [24:0] sec_lo_sum = {1'b0, sec_lo_reg} + {24'd0, carry_ns_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slew_phase_reg    <= SLEW_IDLE;
+      slew_count_reg    <= 32'd0;
+      slew_negative_reg <= 1'b0;
+      inc_reg           <= PERIOD_INC;
+      sub_reg           <= sub_at(LEAD);
+      frac_lo_reg       <= FRAC_0[23:0];
+      carry_lo_reg      <= carry_lo_at(LEAD);
+      inc_hi_reg        <= PERIOD_FRAC[47:24];
+      frac_hi_reg       <= FRAC_1[47:24];
+      carry_hi_reg      <= carry_hi_at(LEAD - 1);
+      ns_reg            <= ns_at(LEAD - 2);
+      near_reg          <= 1'b0;
+      carry_ns_reg      <= 1'b0;
+      sec_lo_reg        <= 24'd0;
+      carry_sec_reg     <= 1'b0;
+      sec_hi_reg        <= 24'd0;
+      sec_lo_d1_reg     <= 24'd0;
+      ns_d1_reg         <= ns_at(LEAD - 3);
+      ns_d2_reg         <= ns_at(LEAD - 4);
+      frac16_d1_reg     <= frac16_at(LEAD - 2);
+      frac16_d2_reg     <= frac16_at(LEAD - 3);
+      frac16_d3_reg     <= frac16_at(LEAD - 4);
+      stepped_reg       <= 4'd0;
+    end else begin
+      slew_phase_reg    <= slew_phase_next;
+      slew_count_reg    <= slew_count_next;
+      slew_negative_reg <= slew_negative_next;
+      inc_reg           <= inc_next;
+
+      sub_reg           <= sub_wrapped[3:0];
+      frac_lo_reg       <= frac_lo_sum[23:0];
+      carry_lo_reg      <= frac_lo_sum[24];
+      inc_hi_reg        <= inc_reg[47:24];
+
+      frac_hi_reg       <= frac_hi_sum[23:0];
+      carry_hi_reg      <= frac_hi_sum[24];
+
+      ns_reg            <= ns_wrap ? ns_wrapped : ns_plain;
+      near_reg          <= near_next;
+      carry_ns_reg      <= ns_wrap;
+
+      sec_lo_reg        <= sec_lo_sum[23:0];
+      carry_sec_reg     <= sec_lo_sum[24];
+
+      sec_hi_reg        <= sec_hi_reg + {23'd0, carry_sec_reg};
+
+      sec_lo_d1_reg     <= sec_lo_reg;
+      ns_d1_reg         <= ns_reg;
+      ns_d2_reg         <= ns_d1_reg;
+      frac16_d1_reg     <= frac_hi_reg[23:8];
+      frac16_d2_reg     <= frac16_d1_reg;
+      frac16_d3_reg     <= frac16_d2_reg;
+
+      stepped_reg       <= {stepped_reg[2:0], offset_switch};
+    end
+  end
+
+  // OFFSET ADDERS
+  skd_tod_offset #(
+      .RESET_NS_A  (ns_at(LEAD - 5)),
+      .RESET_FRAC_A(frac16_at(LEAD - 5)),
+      .RESET_NS_B  (ns_at(LEAD - 6)),
+      .RESET_FRAC_B(frac16_at(LEAD - 6)),
+      .RESET_NS_C  (ns_at(LEAD - 7)),
+      .RESET_FRAC_C(frac16_at(LEAD - 7)),
+      .RESET_NS_D  (ns_at(LEAD - 8)),
+      .RESET_FRAC_D(frac16_at(LEAD - 8))
+  ) u_grid_frame (
+      .clk        (clk),
+      .rst        (rst),
+      .time_sec   ({sec_hi_reg, sec_lo_d1_reg}),
+      .time_ns    (ns_d2_reg),
+      .time_frac  (frac16_d3_reg),
+      .offset_sec (grid_offset_sec),
+      .offset_ns  (grid_offset_ns),
+      .offset_frac(grid_offset_frac),
+      .sum_sec    (grid_frame_sec),
+      .sum_ns     (grid_frame_ns),
+      .sum_frac   (grid_frame_frac)
+  );
+
+  skd_tod_offset #(
+      .RESET_NS_A  (ns_at(LEAD - 5)),
+      .RESET_FRAC_A(frac16_at(LEAD - 5)),
+      .RESET_NS_B  (ns_at(LEAD - 6)),
+      .RESET_FRAC_B(frac16_at(LEAD - 6)),
+      .RESET_NS_C  (ns_at(LEAD - 7)),
+      .RESET_FRAC_C(frac16_at(LEAD - 7)),
+      .RESET_NS_D  (ns_at(LEAD - 8)),
+      .RESET_FRAC_D(frac16_at(LEAD - 8))
+  ) u_time (
+      .clk        (clk),
+      .rst        (rst),
+      .time_sec   ({sec_hi_reg, sec_lo_d1_reg}),
+      .time_ns    (ns_d2_reg),
+      .time_frac  (frac16_d3_reg),
+      .offset_sec (total_offset_sec),
+      .offset_ns  (total_offset_ns),
+      .offset_frac(total_offset_frac),
+      .sum_sec    (time_sec),
+      .sum_ns     (time_ns),
+      .sum_frac   (time_frac)
+  );
+
+  assign stepped   = stepped_reg[3];
+  assign slewing   = (slew_phase_reg != SLEW_IDLE);
+  assign slew_left = slew_count_reg;
+
+endmodule

@@ -1,0 +1,479 @@
+// Epoch grid: interval, grid times, tick detection and epoch number.
+module skd_tod_grid (
+    input wire clk,
+    input wire rst,
+
+    // TIME AT STAGE 8
+    input wire [47:0] time_sec,
+    input wire [29:0] time_ns,
+    input wire        stepped,
+
+    // INTERVAL WRITE
+    input  wire        interval_write,
+    input  wire [19:0] interval_value,
+    output wire        interval_error,
+    output wire        interval_pending,
+    output wire [19:0] interval_request,
+
+    // STEP SHIFT (whole seconds and whole intervals)
+    input wire        shift_apply,
+    input wire [47:0] shift_sec,
+    input wire [29:0] shift_ns,
+    input wire [31:0] shift_ns_less,    // shift_ns - 10^9
+    input wire [16:0] shift_intervals,
+    input wire [16:0] shift_eps_less,   // epochs per second - shift_intervals
+
+    // TICK AT STAGE 10
+    output wire tick_early,
+    output wire interval_switch,
+
+    // INTERVAL IN FORCE
+    output wire [19:0] active_us,
+    output wire [29:0] active_ns,
+    output wire [16:0] active_eps,
+
+    // OUTPUT-ALIGNED TIME BASE
+    output wire        epoch_tick,
+    output wire [47:0] grid_sec,
+    output wire [29:0] grid_ns,
+    output wire [ 7:0] epoch_tag,
+    output wire [19:0] interval_us,
+    output wire        interval_changed,
+    output wire [63:0] epoch_number
+);
+
+  localparam [29:0] NS_PER_SEC = 30'd1000000000;
+  localparam OUT_DELAY = 6;
+  localparam [19:0] RESET_US = 20'd10;
+  localparam [29:0] RESET_NS = 30'd10000;
+  localparam [16:0] RESET_EPS = 17'd100000;
+
+  // INTERVAL DECODE
+  // An interval divides 10^6 us when it is 2^a 5^b with a and b up to 6.
+  // The epoch count per second is then 2^(6-a) 5^(6-b), with no divide.
+  function [2:0] twos_of(input [19:0] value);
+    begin
+      if (value[0]) twos_of = 3'd0;
+      else if (value[1]) twos_of = 3'd1;
+      else if (value[2]) twos_of = 3'd2;
+      else if (value[3]) twos_of = 3'd3;
+      else if (value[4]) twos_of = 3'd4;
+      else if (value[5]) twos_of = 3'd5;
+      else if (value[6]) twos_of = 3'd6;
+      else twos_of = 3'd7;
+    end
+  endfunction
+
+  function [16:0] fives_left(input [19:0] odd);
+    case (odd)
+      20'd1:     fives_left = 17'd15625;
+      20'd5:     fives_left = 17'd3125;
+      20'd25:    fives_left = 17'd625;
+      20'd125:   fives_left = 17'd125;
+      20'd625:   fives_left = 17'd25;
+      20'd3125:  fives_left = 17'd5;
+      20'd15625: fives_left = 17'd1;
+      default:   fives_left = 17'd0;
+    endcase
+  endfunction
+
+  reg decode_valid_reg;
+  reg [19:0] decode_us_reg;
+  reg [16:0] decode_eps_reg;
+  reg decode_ok_reg;
+  reg error_reg;
+  reg pend_reg;
+  reg [19:0] pend_us_reg;
+  reg [29:0] pend_ns_reg;
+  reg [16:0] pend_eps_reg;
+
+  wire [2:0] write_twos = twos_of(interval_value);
+  wire [19:0] write_odd = interval_value >> write_twos;
+  wire [16:0] write_fives = fives_left(write_odd);
+  wire write_ok = (write_twos != 3'd7) && (write_fives != 17'd0) && (interval_value >= 20'd10);
+  wire [16:0] write_eps = write_fives << (3'd6 - write_twos);
+  wire [29:0] decode_ns = ({10'd0, decode_us_reg} << 10) - ({10'd0, decode_us_reg} << 4) -
+      ({10'd0, decode_us_reg} << 3);
+
+  // INTERVAL IN FORCE
+  reg [19:0] active_us_reg;
+  reg [29:0] active_ns_reg;
+  reg [16:0] active_eps_reg;
+
+  // GRID POINTS
+  reg [47:0] cur_sec_reg;
+  reg [29:0] cur_ns_reg;
+  reg [16:0] cur_idx_reg;
+  reg [47:0] next_sec_reg;
+  reg [29:0] next_ns_reg;
+  reg [16:0] next_idx_reg;
+  reg generation_reg;
+
+  // FOLLOWING GRID POINT
+  reg [30:0] follow_ns_reg;
+  reg [16:0] follow_idx_reg;
+  reg follow_wrap_reg;
+  reg [24:0] follow_sec_lo_reg;
+  reg [47:0] follow_sec_reg;
+  reg [29:0] follow2_ns_reg;
+  reg [16:0] follow2_idx_reg;
+  reg follow2_wrap_reg;
+  reg [47:0] next_sec_plus_reg;
+
+  // COMPARE, STAGES 9 AND 10
+  reg hi_gt_reg;
+  reg hi_eq_reg;
+  reg lo_gt_reg;
+  reg lo_eq_reg;
+  reg ns_ge_reg;
+  reg compare_generation_reg;
+  reg stepped_s9_reg;
+  reg tick_reg;
+  reg stepped_s10_reg;
+
+  // STEP SHIFT
+  reg [2:0] shift_wait_reg;
+  reg [29:0] shift_cur_ns_reg;
+  reg [16:0] shift_cur_idx_reg;
+  reg [24:0] shift_cur_lo_reg;
+  reg [23:0] shift_cur_hi_sum_reg;
+  reg [47:0] shift_cur_sec_reg;
+  reg [29:0] shift_cur_ns2_reg;
+  reg [16:0] shift_cur_idx2_reg;
+  reg [29:0] shift_next_ns_reg;
+  reg [16:0] shift_next_idx_reg;
+  reg [24:0] shift_next_lo_reg;
+  reg [23:0] shift_next_hi_sum_reg;
+  reg [47:0] shift_next_sec_reg;
+  reg [29:0] shift_next_ns2_reg;
+  reg [16:0] shift_next_idx2_reg;
+
+  // OUTPUT HOLD AND DELAY
+  reg [47:0] hold_sec_reg;
+  reg [29:0] hold_ns_reg;
+  reg [7:0] hold_tag_reg;
+  reg [19:0] hold_us_reg;
+  reg [16:0] hold_idx_reg;
+  reg [16:0] hold_eps_reg;
+  reg [OUT_DELAY-1:0] event_pipe_reg;
+  reg [OUT_DELAY-1:0] tick_pipe_reg;
+  reg [OUT_DELAY-1:0] change_pipe_reg;
+  reg [47:0] out_sec_reg;
+  reg [29:0] out_ns_reg;
+  reg [7:0] out_tag_reg;
+  reg [19:0] out_us_reg;
+  reg out_tick_reg;
+  reg out_change_reg;
+
+  // EPOCH NUMBER
+  reg [5:0] mul_count_reg;
+  reg mul_half_reg;
+  reg [16:0] mul_eps_reg;
+  reg [47:0] mul_sec_reg;
+  reg [16:0] mul_idx_reg;
+  reg [31:0] mul_lo_reg;
+  reg [31:0] mul_hi_reg;
+  reg mul_carry_reg;
+  reg mul_msb_reg;
+  reg [63:0] epoch_number_reg;
+
+  // TICK DECISION
+  wire event_tick = tick_reg;
+  wire event_shift = (shift_wait_reg == 3'd1);
+  wire generation_next = generation_reg ^ (event_tick | event_shift);
+  wire switch_now = event_tick & pend_reg & (next_idx_reg == 17'd0);
+  wire ge_now = hi_gt_reg | (hi_eq_reg & (lo_gt_reg | (lo_eq_reg & ns_ge_reg)));
+  wire tick_next = ge_now & (compare_generation_reg == generation_next);
+
+  // FOLLOWING GRID POINT, TWO STAGES
+  wire [16:0] next_idx_plus = next_idx_reg + 17'd1;
+  wire [30:0] next_ns_plus = {1'b0, next_ns_reg} + {1'b0, active_ns_reg};
+  wire [24:0] next_sec_lo_plus = {1'b0, next_sec_reg[23:0]} + 25'd1;
+  wire [23:0] follow_sec_hi = follow_sec_reg[47:24] + {23'd0, follow_sec_lo_reg[24]};
+
+  // STEP SHIFT, TWO STAGES
+  wire cur_shift_wrap = (cur_idx_reg >= shift_eps_less);
+  wire [31:0] cur_shift_ns = cur_shift_wrap ? {2'b0, cur_ns_reg} + shift_ns_less :
+      {2'b0, cur_ns_reg} + {2'b0, shift_ns};
+  wire [16:0] cur_shift_idx = cur_shift_wrap ? cur_idx_reg - shift_eps_less :
+      cur_idx_reg + shift_intervals;
+  wire [24:0] cur_shift_lo = {1'b0, cur_sec_reg[23:0]} + {1'b0, shift_sec[23:0]} +
+      {24'd0, cur_shift_wrap};
+  wire next_shift_wrap = (next_idx_reg >= shift_eps_less);
+  wire [31:0] next_shift_ns = next_shift_wrap ? {2'b0, next_ns_reg} + shift_ns_less :
+      {2'b0, next_ns_reg} + {2'b0, shift_ns};
+  wire [16:0] next_shift_idx = next_shift_wrap ? next_idx_reg - shift_eps_less :
+      next_idx_reg + shift_intervals;
+  wire [24:0] next_shift_lo = {1'b0, next_sec_reg[23:0]} + {1'b0, shift_sec[23:0]} +
+      {24'd0, next_shift_wrap};
+
+  // OUTPUT EVENT
+  wire [47:0] event_sec = event_tick ? next_sec_reg : cur_sec_reg;
+  wire [29:0] event_ns = event_tick ? next_ns_reg : cur_ns_reg;
+  wire [16:0] event_idx = event_tick ? next_idx_reg : cur_idx_reg;
+  wire [16:0] event_eps = switch_now ? pend_eps_reg : active_eps_reg;
+  wire [19:0] event_us = switch_now ? pend_us_reg : active_us_reg;
+  wire [15:0] event_product = event_sec[7:0] * event_eps[7:0];
+  wire [7:0] event_tag = event_product[7:0] + event_idx[7:0];
+  wire event_any = event_tick | stepped_s10_reg;
+
+  // EPOCH NUMBER, TWO CYCLES A BIT
+  wire [47:0] mul_addend = mul_eps_reg[16] ? mul_sec_reg : 48'd0;
+  wire [32:0] mul_lo_sum = {1'b0, mul_lo_reg[30:0], 1'b0} + {1'b0, mul_addend[31:0]};
+  wire [31:0] mul_hi_sum = {mul_hi_reg[30:0], mul_msb_reg} + {16'd0, mul_addend[47:32]} +
+      {31'd0, mul_carry_reg};
+  wire [32:0] idx_lo_sum = {1'b0, mul_lo_reg} + {16'd0, mul_idx_reg};
+  wire [31:0] idx_hi_sum = mul_hi_reg + {31'd0, mul_carry_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      decode_valid_reg       <= 1'b0;
+      decode_us_reg          <= 20'd0;
+      decode_eps_reg         <= 17'd0;
+      decode_ok_reg          <= 1'b0;
+      error_reg              <= 1'b0;
+      pend_reg               <= 1'b0;
+      pend_us_reg            <= RESET_US;
+      pend_ns_reg            <= RESET_NS;
+      pend_eps_reg           <= RESET_EPS;
+      active_us_reg          <= RESET_US;
+      active_ns_reg          <= RESET_NS;
+      active_eps_reg         <= RESET_EPS;
+      cur_sec_reg            <= 48'd0;
+      cur_ns_reg             <= 30'd0;
+      cur_idx_reg            <= 17'd0;
+      next_sec_reg           <= 48'd0;
+      next_ns_reg            <= RESET_NS;
+      next_idx_reg           <= 17'd1;
+      generation_reg         <= 1'b0;
+      follow_ns_reg          <= 31'd0;
+      follow_idx_reg         <= 17'd0;
+      follow_wrap_reg        <= 1'b0;
+      follow_sec_lo_reg      <= 25'd0;
+      follow_sec_reg         <= 48'd0;
+      follow2_ns_reg         <= 30'd0;
+      follow2_idx_reg        <= 17'd0;
+      follow2_wrap_reg       <= 1'b0;
+      next_sec_plus_reg      <= 48'd0;
+      hi_gt_reg              <= 1'b0;
+      hi_eq_reg              <= 1'b0;
+      lo_gt_reg              <= 1'b0;
+      lo_eq_reg              <= 1'b0;
+      ns_ge_reg              <= 1'b0;
+      compare_generation_reg <= 1'b1;
+      stepped_s9_reg         <= 1'b0;
+      tick_reg               <= 1'b0;
+      stepped_s10_reg        <= 1'b0;
+      shift_wait_reg         <= 3'd0;
+      shift_cur_ns_reg       <= 30'd0;
+      shift_cur_idx_reg      <= 17'd0;
+      shift_cur_lo_reg       <= 25'd0;
+      shift_cur_hi_sum_reg   <= 24'd0;
+      shift_cur_sec_reg      <= 48'd0;
+      shift_cur_ns2_reg      <= 30'd0;
+      shift_cur_idx2_reg     <= 17'd0;
+      shift_next_ns_reg      <= 30'd0;
+      shift_next_idx_reg     <= 17'd0;
+      shift_next_lo_reg      <= 25'd0;
+      shift_next_hi_sum_reg  <= 24'd0;
+      shift_next_sec_reg     <= 48'd0;
+      shift_next_ns2_reg     <= 30'd0;
+      shift_next_idx2_reg    <= 17'd0;
+      hold_sec_reg           <= 48'd0;
+      hold_ns_reg            <= 30'd0;
+      hold_tag_reg           <= 8'd0;
+      hold_us_reg            <= RESET_US;
+      hold_idx_reg           <= 17'd0;
+      hold_eps_reg           <= RESET_EPS;
+      event_pipe_reg         <= {OUT_DELAY{1'b0}};
+      tick_pipe_reg          <= {OUT_DELAY{1'b0}};
+      change_pipe_reg        <= {OUT_DELAY{1'b0}};
+      out_sec_reg            <= 48'd0;
+      out_ns_reg             <= 30'd0;
+      out_tag_reg            <= 8'd0;
+      out_us_reg             <= RESET_US;
+      out_tick_reg           <= 1'b0;
+      out_change_reg         <= 1'b0;
+      mul_count_reg          <= 6'd0;
+      mul_half_reg           <= 1'b0;
+      mul_eps_reg            <= 17'd0;
+      mul_sec_reg            <= 48'd0;
+      mul_idx_reg            <= 17'd0;
+      mul_lo_reg             <= 32'd0;
+      mul_hi_reg             <= 32'd0;
+      mul_carry_reg          <= 1'b0;
+      mul_msb_reg            <= 1'b0;
+      epoch_number_reg       <= 64'd0;
+    end else begin
+      // INTERVAL WRITE
+      decode_valid_reg <= interval_write;
+      if (interval_write) begin
+        decode_us_reg  <= interval_value;
+        decode_eps_reg <= write_eps;
+        decode_ok_reg  <= write_ok;
+      end
+      error_reg <= decode_valid_reg & ~decode_ok_reg;
+      if (decode_valid_reg && decode_ok_reg) begin
+        pend_reg     <= 1'b1;
+        pend_us_reg  <= decode_us_reg;
+        pend_ns_reg  <= decode_ns;
+        pend_eps_reg <= decode_eps_reg;
+      end else if (switch_now) begin
+        pend_reg <= 1'b0;
+      end
+
+      // COMPARE
+      hi_gt_reg              <= time_sec[47:24] > next_sec_reg[47:24];
+      hi_eq_reg              <= time_sec[47:24] == next_sec_reg[47:24];
+      lo_gt_reg              <= time_sec[23:0] > next_sec_reg[23:0];
+      lo_eq_reg              <= time_sec[23:0] == next_sec_reg[23:0];
+      ns_ge_reg              <= time_ns >= next_ns_reg;
+      compare_generation_reg <= generation_reg;
+      stepped_s9_reg         <= stepped;
+      tick_reg               <= tick_next;
+      stepped_s10_reg        <= stepped_s9_reg;
+      generation_reg         <= generation_next;
+
+      // FOLLOWING GRID POINT
+      follow_ns_reg          <= next_ns_plus;
+      follow_idx_reg         <= next_idx_plus;
+      follow_wrap_reg        <= (next_idx_plus == active_eps_reg);
+      follow_sec_lo_reg      <= next_sec_lo_plus;
+      follow_sec_reg         <= next_sec_reg;
+      follow2_ns_reg         <= follow_ns_reg[29:0];
+      follow2_idx_reg        <= follow_idx_reg;
+      follow2_wrap_reg       <= follow_wrap_reg;
+      next_sec_plus_reg      <= {follow_sec_hi, follow_sec_lo_reg[23:0]};
+
+      // STEP SHIFT
+      if (shift_apply) begin
+        shift_wait_reg <= 3'd3;
+      end else if (shift_wait_reg != 3'd0) begin
+        shift_wait_reg <= shift_wait_reg - 3'd1;
+      end
+      shift_cur_ns_reg <= cur_shift_ns[29:0];
+      shift_cur_idx_reg <= cur_shift_idx;
+      shift_cur_lo_reg <= cur_shift_lo;
+      shift_cur_hi_sum_reg <= cur_sec_reg[47:24] + shift_sec[47:24];
+      shift_cur_sec_reg <= {
+        shift_cur_hi_sum_reg + {23'd0, shift_cur_lo_reg[24]}, shift_cur_lo_reg[23:0]
+      };
+      shift_cur_ns2_reg <= shift_cur_ns_reg;
+      shift_cur_idx2_reg <= shift_cur_idx_reg;
+      shift_next_ns_reg <= next_shift_ns[29:0];
+      shift_next_idx_reg <= next_shift_idx;
+      shift_next_lo_reg <= next_shift_lo;
+      shift_next_hi_sum_reg <= next_sec_reg[47:24] + shift_sec[47:24];
+      shift_next_sec_reg <= {
+        shift_next_hi_sum_reg + {23'd0, shift_next_lo_reg[24]}, shift_next_lo_reg[23:0]
+      };
+      shift_next_ns2_reg <= shift_next_ns_reg;
+      shift_next_idx2_reg <= shift_next_idx_reg;
+
+      // GRID UPDATE
+      if (event_shift) begin
+        cur_sec_reg  <= shift_cur_sec_reg;
+        cur_ns_reg   <= shift_cur_ns2_reg;
+        cur_idx_reg  <= shift_cur_idx2_reg;
+        next_sec_reg <= shift_next_sec_reg;
+        next_ns_reg  <= shift_next_ns2_reg;
+        next_idx_reg <= shift_next_idx2_reg;
+      end else if (event_tick) begin
+        cur_sec_reg <= next_sec_reg;
+        cur_ns_reg  <= next_ns_reg;
+        cur_idx_reg <= next_idx_reg;
+        if (switch_now) begin
+          active_us_reg  <= pend_us_reg;
+          active_ns_reg  <= pend_ns_reg;
+          active_eps_reg <= pend_eps_reg;
+          if (pend_eps_reg == 17'd1) begin
+            next_sec_reg <= next_sec_plus_reg;
+            next_ns_reg  <= 30'd0;
+            next_idx_reg <= 17'd0;
+          end else begin
+            next_ns_reg  <= pend_ns_reg;
+            next_idx_reg <= 17'd1;
+          end
+        end else if (follow2_wrap_reg) begin
+          next_sec_reg <= next_sec_plus_reg;
+          next_ns_reg  <= 30'd0;
+          next_idx_reg <= 17'd0;
+        end else begin
+          next_ns_reg  <= follow2_ns_reg;
+          next_idx_reg <= follow2_idx_reg;
+        end
+      end
+
+      // OUTPUT HOLD
+      if (event_any) begin
+        hold_sec_reg <= event_sec;
+        hold_ns_reg  <= event_ns;
+        hold_tag_reg <= event_tag;
+        hold_us_reg  <= event_us;
+        hold_idx_reg <= event_idx;
+        hold_eps_reg <= event_eps;
+      end
+      event_pipe_reg  <= {event_pipe_reg[OUT_DELAY-2:0], event_any};
+      tick_pipe_reg   <= {tick_pipe_reg[OUT_DELAY-2:0], event_tick};
+      change_pipe_reg <= {change_pipe_reg[OUT_DELAY-2:0], switch_now};
+      if (event_pipe_reg[OUT_DELAY-2]) begin
+        out_sec_reg <= hold_sec_reg;
+        out_ns_reg  <= hold_ns_reg;
+        out_tag_reg <= hold_tag_reg;
+        out_us_reg  <= hold_us_reg;
+      end
+      out_tick_reg   <= tick_pipe_reg[OUT_DELAY-2];
+      out_change_reg <= change_pipe_reg[OUT_DELAY-2];
+
+      // EPOCH NUMBER
+      if (event_pipe_reg[0]) begin
+        mul_count_reg <= 6'd18;
+        mul_half_reg  <= 1'b0;
+        mul_eps_reg   <= hold_eps_reg;
+        mul_sec_reg   <= hold_sec_reg;
+        mul_idx_reg   <= hold_idx_reg;
+        mul_lo_reg    <= 32'd0;
+        mul_hi_reg    <= 32'd0;
+        mul_carry_reg <= 1'b0;
+      end else if (mul_count_reg > 6'd1) begin
+        mul_half_reg <= ~mul_half_reg;
+        if (!mul_half_reg) begin
+          mul_lo_reg    <= mul_lo_sum[31:0];
+          mul_carry_reg <= mul_lo_sum[32];
+          mul_msb_reg   <= mul_lo_reg[31];
+        end else begin
+          mul_hi_reg    <= mul_hi_sum;
+          mul_carry_reg <= 1'b0;
+          mul_eps_reg   <= {mul_eps_reg[15:0], 1'b0};
+          mul_count_reg <= mul_count_reg - 6'd1;
+        end
+      end else if (mul_count_reg == 6'd1) begin
+        mul_half_reg <= ~mul_half_reg;
+        if (!mul_half_reg) begin
+          mul_lo_reg    <= idx_lo_sum[31:0];
+          mul_carry_reg <= idx_lo_sum[32];
+        end else begin
+          epoch_number_reg <= {idx_hi_sum, mul_lo_reg};
+          mul_count_reg    <= 6'd0;
+        end
+      end
+    end
+  end
+
+  assign interval_error   = error_reg;
+  assign interval_pending = pend_reg;
+  assign interval_request = pend_us_reg;
+  assign tick_early       = tick_reg;
+  assign interval_switch  = switch_now;
+  assign active_us        = active_us_reg;
+  assign active_ns        = active_ns_reg;
+  assign active_eps       = active_eps_reg;
+  assign epoch_tick       = out_tick_reg;
+  assign grid_sec         = out_sec_reg;
+  assign grid_ns          = out_ns_reg;
+  assign epoch_tag        = out_tag_reg;
+  assign interval_us      = out_us_reg;
+  assign interval_changed = out_change_reg;
+  assign epoch_number     = epoch_number_reg;
+
+endmodule

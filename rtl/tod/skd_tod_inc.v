@@ -1,0 +1,269 @@
+// Forms the counter increments for the rate, the slew bound and the slew remainder.
+module skd_tod_inc (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire        start,
+    input  wire [31:0] rate,           // signed, 2^-48 per LSB
+    input  wire [47:0] bound,          // 2^-48/12 ns units
+    input  wire [47:0] slew_rem,       // 2^-48/12 ns units, below the bound
+    input  wire        slew_negative,
+    output wire        busy,
+    output wire        commit,
+    output wire [51:0] inc_base,       // {sub, frac}, plus 2 ns
+    output wire [51:0] inc_plus,
+    output wire [51:0] inc_minus,
+    output wire [51:0] inc_rem
+);
+
+  localparam DIGITS = 11;
+  localparam DIV_W = DIGITS * 4;
+
+  // P = 2 ns + PERIOD_FRAC x 2^-48 ns + 4 x 2^-48/12 ns. The rate term is
+  // divided with a bias of 12 x 2^39 added, which is taken back here.
+  localparam [47:0] BASE_FRAC = 48'd22906492245333;
+  localparam [3:0] PERIOD_SUB = 4'd4;
+  localparam [26:0] BIAS_HI = 27'h600_0000;  // 3 x 2^41 above bit 16
+  localparam [51:0] PERIOD_INC = {PERIOD_SUB, 48'd23456248059221};
+
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_MUL = 4'd1;
+  localparam [3:0] STATE_BIAS = 4'd2;
+  localparam [3:0] STATE_DIV = 4'd3;
+  localparam [3:0] STATE_WAIT = 4'd4;
+  localparam [3:0] STATE_BASE_LO = 4'd5;
+  localparam [3:0] STATE_BASE_HI = 4'd6;
+  localparam [3:0] STATE_DER_LO = 4'd7;
+  localparam [3:0] STATE_DER_HI = 4'd8;
+
+  reg [3:0] state_reg;
+  reg [3:0] state_next;
+
+  // INPUTS
+  reg [31:0] rate_reg;
+  reg [47:0] bound_reg;
+  reg [47:0] rem_reg;
+  reg negative_reg;
+
+  // RATE TIMES 25
+  reg [20:0] prod_lo_reg;
+  reg [20:0] prod_hi_reg;
+  reg [DIV_W-1:0] biased_reg;
+
+  // BASE AND DERIVED VALUES
+  reg [3:0] base_sub_reg;
+  reg [23:0] base_lo_reg;
+  reg base_carry_reg;
+  reg [23:0] base_hi_reg;
+  reg [3:0] plus_sub_reg;
+  reg [23:0] plus_lo_reg;
+  reg plus_carry_reg;
+  reg [3:0] minus_sub_reg;
+  reg [23:0] minus_lo_reg;
+  reg minus_borrow_reg;
+  reg [3:0] rem_sub_reg;
+  reg [23:0] rem_lo_reg;
+  reg rem_carry_reg;
+
+  // RESULTS
+  reg [51:0] out_base_reg;
+  reg [51:0] out_plus_reg;
+  reg [51:0] out_minus_reg;
+  reg [51:0] out_rem_reg;
+  reg commit_reg;
+
+  wire [DIV_W-1:0] rate_quot;
+  wire [3:0] rate_mod;
+  wire [DIV_W-1:0] bound_quot;
+  wire [3:0] bound_mod;
+  wire [DIV_W-1:0] rem_quot;
+  wire [3:0] rem_mod;
+  wire div_done;
+  wire bound_done;
+  wire rem_done;
+  wire [23:0] rate_quot_hi = {{(48 - DIV_W) {1'b0}}, rate_quot[DIV_W-1:24]};
+  wire [23:0] bound_quot_hi = {{(48 - DIV_W) {1'b0}}, bound_quot[DIV_W-1:24]};
+  wire [23:0] rem_quot_hi = {{(48 - DIV_W) {1'b0}}, rem_quot[DIV_W-1:24]};
+  wire div_start = (state_reg == STATE_DIV);
+
+  skd_tod_div12 #(
+      .DIGITS(DIGITS)
+  ) u_div_rate (
+      .clk      (clk),
+      .rst      (rst),
+      .start    (div_start),
+      .dividend (biased_reg),
+      .quotient (rate_quot),
+      .remainder(rate_mod),
+      .done     (div_done)
+  );
+
+  skd_tod_div12 #(
+      .DIGITS(DIGITS)
+  ) u_div_bound (
+      .clk      (clk),
+      .rst      (rst),
+      .start    (div_start),
+      .dividend (bound_reg[DIV_W-1:0]),
+      .quotient (bound_quot),
+      .remainder(bound_mod),
+      .done     (bound_done)
+  );
+
+  skd_tod_div12 #(
+      .DIGITS(DIGITS)
+  ) u_div_rem (
+      .clk      (clk),
+      .rst      (rst),
+      .start    (div_start),
+      .dividend (rem_reg[DIV_W-1:0]),
+      .quotient (rem_quot),
+      .remainder(rem_mod),
+      .done     (rem_done)
+  );
+
+  // BASE, LOW HALF
+  wire [4:0] base_sub_sum = {1'b0, PERIOD_SUB} + {1'b0, rate_mod};
+  wire base_sub_wrap = (base_sub_sum >= 5'd12);
+  wire [4:0] base_sub_fixed = base_sub_wrap ? base_sub_sum - 5'd12 : base_sub_sum;
+  wire [24:0] base_lo_sum = {1'b0, BASE_FRAC[23:0]} + {1'b0, rate_quot[23:0]} +
+      {24'd0, base_sub_wrap};
+
+  // BASE, HIGH HALF
+  wire [23:0] base_hi_sum = BASE_FRAC[47:24] + rate_quot_hi + {23'd0, base_carry_reg};
+
+  // PLUS BOUND, LOW HALF
+  wire [4:0] plus_sub_sum = {1'b0, base_sub_reg} + {1'b0, bound_mod};
+  wire plus_sub_wrap = (plus_sub_sum >= 5'd12);
+  wire [4:0] plus_sub_fixed = plus_sub_wrap ? plus_sub_sum - 5'd12 : plus_sub_sum;
+  wire [24:0] plus_lo_sum = {1'b0, base_lo_reg} + {1'b0, bound_quot[23:0]} + {24'd0, plus_sub_wrap};
+
+  // MINUS BOUND, LOW HALF
+  wire minus_sub_wrap = (base_sub_reg < bound_mod);
+  wire [3:0] minus_sub_fixed = minus_sub_wrap ? base_sub_reg + 4'd12 - bound_mod :
+      base_sub_reg - bound_mod;
+  wire [24:0] minus_lo_diff = {1'b0, base_lo_reg} - {1'b0, bound_quot[23:0]} -
+      {24'd0, minus_sub_wrap};
+
+  // REMAINDER, LOW HALF
+  wire [4:0] rem_add_sum = {1'b0, base_sub_reg} + {1'b0, rem_mod};
+  wire rem_add_wrap = (rem_add_sum >= 5'd12);
+  wire [3:0] rem_add_fixed = rem_add_wrap ? rem_add_sum[3:0] - 4'd12 : rem_add_sum[3:0];
+  wire rem_sub_wrap = (base_sub_reg < rem_mod);
+  wire [3:0] rem_sub_fixed = rem_sub_wrap ? base_sub_reg + 4'd12 - rem_mod : base_sub_reg - rem_mod;
+  wire [24:0] rem_lo_sum = {1'b0, base_lo_reg} + {1'b0, rem_quot[23:0]} + {24'd0, rem_add_wrap};
+  wire [24:0] rem_lo_diff = {1'b0, base_lo_reg} - {1'b0, rem_quot[23:0]} - {24'd0, rem_sub_wrap};
+
+  // HIGH HALVES
+  wire [23:0] plus_hi_sum = base_hi_reg + bound_quot_hi + {23'd0, plus_carry_reg};
+  wire [23:0] minus_hi_diff = base_hi_reg - bound_quot_hi - {23'd0, minus_borrow_reg};
+  wire [23:0] rem_hi_sum = negative_reg ?
+      base_hi_reg - rem_quot_hi - {23'd0, rem_carry_reg} :
+      base_hi_reg + rem_quot_hi + {23'd0, rem_carry_reg};
+
+  // SEQUENCE
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      STATE_IDLE:    if (start) state_next = STATE_MUL;
+      STATE_MUL:     state_next = STATE_BIAS;
+      STATE_BIAS:    state_next = STATE_DIV;
+      STATE_DIV:     state_next = STATE_WAIT;
+      STATE_WAIT:    if (div_done & bound_done & rem_done) state_next = STATE_BASE_LO;
+      STATE_BASE_LO: state_next = STATE_BASE_HI;
+      STATE_BASE_HI: state_next = STATE_DER_LO;
+      STATE_DER_LO:  state_next = STATE_DER_HI;
+      default:       state_next = STATE_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg        <= STATE_IDLE;
+      rate_reg         <= 32'd0;
+      bound_reg        <= 48'd0;
+      rem_reg          <= 48'd0;
+      negative_reg     <= 1'b0;
+      prod_lo_reg      <= 21'd0;
+      prod_hi_reg      <= 21'd0;
+      biased_reg       <= {DIV_W{1'b0}};
+      base_sub_reg     <= 4'd0;
+      base_lo_reg      <= 24'd0;
+      base_carry_reg   <= 1'b0;
+      base_hi_reg      <= 24'd0;
+      plus_sub_reg     <= 4'd0;
+      plus_lo_reg      <= 24'd0;
+      plus_carry_reg   <= 1'b0;
+      minus_sub_reg    <= 4'd0;
+      minus_lo_reg     <= 24'd0;
+      minus_borrow_reg <= 1'b0;
+      rem_sub_reg      <= 4'd0;
+      rem_lo_reg       <= 24'd0;
+      rem_carry_reg    <= 1'b0;
+      out_base_reg     <= PERIOD_INC;
+      out_plus_reg     <= PERIOD_INC;
+      out_minus_reg    <= PERIOD_INC;
+      out_rem_reg      <= PERIOD_INC;
+      commit_reg       <= 1'b0;
+    end else begin
+      state_reg  <= state_next;
+      commit_reg <= (state_reg == STATE_DER_HI);
+
+      if (state_reg == STATE_IDLE && start) begin
+        rate_reg     <= rate;
+        bound_reg    <= bound;
+        rem_reg      <= slew_rem;
+        negative_reg <= slew_negative;
+      end
+
+      if (state_reg == STATE_MUL) begin
+        prod_lo_reg <= {5'd0, rate_reg[15:0]} * 21'd25;
+        prod_hi_reg <= {{5{rate_reg[31]}}, rate_reg[31:16]} * 21'd25;
+      end
+
+      if (state_reg == STATE_BIAS) begin
+        biased_reg <= {
+          1'b0,
+          {{6{prod_hi_reg[20]}}, prod_hi_reg} + {22'd0, prod_lo_reg[20:16]} + BIAS_HI,
+          prod_lo_reg[15:0]
+        };
+      end
+
+      if (state_reg == STATE_BASE_LO) begin
+        base_sub_reg   <= base_sub_fixed[3:0];
+        base_lo_reg    <= base_lo_sum[23:0];
+        base_carry_reg <= base_lo_sum[24];
+      end
+
+      if (state_reg == STATE_BASE_HI) begin
+        base_hi_reg <= base_hi_sum;
+      end
+
+      if (state_reg == STATE_DER_LO) begin
+        plus_sub_reg     <= plus_sub_fixed[3:0];
+        plus_lo_reg      <= plus_lo_sum[23:0];
+        plus_carry_reg   <= plus_lo_sum[24];
+        minus_sub_reg    <= minus_sub_fixed;
+        minus_lo_reg     <= minus_lo_diff[23:0];
+        minus_borrow_reg <= minus_lo_diff[24];
+        rem_sub_reg      <= negative_reg ? rem_sub_fixed : rem_add_fixed;
+        rem_lo_reg       <= negative_reg ? rem_lo_diff[23:0] : rem_lo_sum[23:0];
+        rem_carry_reg    <= negative_reg ? rem_lo_diff[24] : rem_lo_sum[24];
+      end
+
+      if (state_reg == STATE_DER_HI) begin
+        out_base_reg  <= {base_sub_reg, base_hi_reg, base_lo_reg};
+        out_plus_reg  <= {plus_sub_reg, plus_hi_sum, plus_lo_reg};
+        out_minus_reg <= {minus_sub_reg, minus_hi_diff, minus_lo_reg};
+        out_rem_reg   <= {rem_sub_reg, rem_hi_sum, rem_lo_reg};
+      end
+    end
+  end
+
+  assign busy      = (state_reg != STATE_IDLE);
+  assign commit    = commit_reg;
+  assign inc_base  = out_base_reg;
+  assign inc_plus  = out_plus_reg;
+  assign inc_minus = out_minus_reg;
+  assign inc_rem   = out_rem_reg;
+
+endmodule
