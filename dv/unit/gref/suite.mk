@@ -1,0 +1,6 @@
+TOPLEVEL := skd_gref
+SOURCES  := rtl/common/skd_fifo.v rtl/gref/skd_gref_add.v rtl/gref/skd_gref_time_diff.v \
+            rtl/gref/skd_gref_corr.v rtl/gref/skd_gref_decide.v rtl/gref/skd_gref_regs.v \
+            rtl/gref/skd_gref.v
+CHECKERS := dv/checkers/skd_fifo_checker.sv dv/checkers/skd_common_bind.sv \
+            dv/checkers/skd_gref_checker.sv dv/checkers/skd_gref_bind.sv
