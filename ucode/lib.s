@@ -30,3 +30,16 @@ recip:
         nop     2
         min     r1, r4, r7              ; y = 2^32 only when x_h = 2^31
         ret
+
+; MULTIPLY HIGH
+; In r1 = x (signed), r2 = y (unsigned, bits 31:0), r3 = k (32 to 95).
+; Out r1 = floor(x * y / 2^k), exact.
+mulhi:
+        mul     r4, r1.lu, r2.lu, 32
+        mul     r5, r1.hs, r2.lu
+        addi    r6, r3, -32
+        nop     3
+        add     r4, r4, r5              ; floor(x * y / 2^32)
+        nop     2
+        sarv    r1, r4, r6
+        ret

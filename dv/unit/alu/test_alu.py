@@ -1,4 +1,6 @@
+import os
 import random
+import sys
 from fractions import Fraction
 
 import cocotb
@@ -19,6 +21,10 @@ REG_TIMEOUT_COUNT = 0x18
 SELECT_OPS, SELECT_FLOW, SELECT_RECIP, SELECT_LOOP, SELECT_SPIN = range(5)
 
 PROGRAM = alu_programs.assemble()
+ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..")
+sys.path.insert(0, os.path.join(ROOT, "ucode"))
+import skd_asm  # noqa: E402
+import skd_seed  # noqa: E402
 
 EDGES = [0, 1, MASK, 1 << 63, (1 << 63) - 1, 0xFFFFFFFF, 0x80000000, 0x7FFFFFFF,
          1 << 32, (1 << 32) - 1 << 32, 2, 3]
@@ -299,3 +305,47 @@ async def test_unmapped(dut):
         assert error
     _, error = await bench.access(REG_LAST_CYCLES)
     assert not error
+
+
+@cocotb.test()
+async def test_tables_match_sources(dut):
+    """The committed ROM and seed table are what the sources give."""
+    sources = ["ucode/main.s", "ucode/lib.s", "ucode/srv.s"]
+    sources += [name for name in ("ucode/avar.s", "ucode/ens.s")
+                if os.path.exists(os.path.join(ROOT, name))]
+    program = skd_asm.assemble_files([os.path.join(ROOT, name) for name in sources])
+    with open(os.path.join(ROOT, "rtl/alu/skd_alu_rom.v")) as handle:
+        assert handle.read() == program.verilog(sources), "run make ucode"
+    with open(os.path.join(ROOT, "rtl/alu/skd_alu_seed.v")) as handle:
+        assert handle.read() == skd_seed.verilog(), "run make ucode"
+
+
+@cocotb.test()
+async def test_latency_check(dut):
+    """The assembler refuses programs that break the fixed latencies."""
+    refused = [
+        "li r1, 5\nadd r2, r1, r1\nend",                       # A read too early
+        "ld r1, 4\nnop 3\nadd r2, r1, r1\nend",                # load read too early
+        "mul r1, r2, r3\nnop 3\nst r1, 0x100\nend",            # multiply read too early
+        "addc r1, r2, r3\nnop 1\nadc r4, r2, r3\nend",         # carry read too early
+        "mul r1, r2, r3\nli r1, 2\nnop 5\nend",                # write lands before an older one
+        "mul r1, r2, r3\nend",                                   # pending at end
+        "mul r1, r2, r3\ncall f\nend\nf:\nret",                # pending at call
+        "li r1, 1\nbr x\nx:\nnop 1\nadd r2, r1, r1\nnop 2\nend",  # jump costs only two
+        "call a\nend\na:\ncall b\nret\nb:\ncall c\nret\nc:\ncall d\nret\nd:\ncall e\nret\ne:\nret",
+    ]
+    accepted = [
+        "li r1, 5\nnop 2\nadd r2, r1, r1\nnop 2\nend",
+        "ld r1, 4\nnop 4\nadd r2, r1, r1\nnop 2\nend",
+        "li r1, 1\nbr x\nx:\nadd r2, r1, r1\nnop 2\nend",
+        "li r1, 1\nbeqz r0, x\nnop 1\nx:\nadd r2, r1, r1\nnop 2\nend",
+    ]
+    for text in refused:
+        try:
+            skd_asm.assemble_text(text)
+        except skd_asm.AsmError as error:
+            dut._log.info("refused as expected: %s", error)
+        else:
+            raise AssertionError(f"accepted: {text!r}")
+    for text in accepted:
+        skd_asm.assemble_text(text)

@@ -1,0 +1,10 @@
+TOPLEVEL := skd_stat_tb
+SOURCES  := rtl/alu/skd_alu.v rtl/alu/skd_alu_exec.v rtl/alu/skd_alu_mul.v \
+            rtl/alu/skd_alu_regfile.v rtl/alu/skd_alu_seed.v rtl/alu/skd_alu_rom.v \
+            rtl/srv/skd_srv.v rtl/srv/skd_srv_spi.v rtl/common/skd_ram_1rw.v \
+            dv/unit/stat/skd_stat_tb.v
+INCDIRS  := rtl/include rtl/alu
+CHECKERS := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
+            dv/checkers/skd_srv_checker.sv dv/checkers/skd_srv_bind.sv
+RANDOM_START := skd_alu skd_srv
+TIMEOUT  := 600

@@ -1,0 +1,278 @@
+import os
+import sys
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "stat"))
+import stat_bench  # noqa: E402
+from srv_model import (ACQUIRE, FINE, HOLDOVER, TRACK, Plant, PlantState,  # noqa: E402
+                       ServoModel)
+from stat_bench import WINDOW_ALU, WINDOW_SRV, StatBench  # noqa: E402
+from testbench import start_watchdog  # noqa: E402
+
+REG_CTRL = 0x00
+REG_LOOP = 0x04
+REG_EFC_GAIN = 0x08
+REG_DAC_MIN = 0x0C
+REG_DAC_MAX = 0x10
+REG_DAC_BASE = 0x14
+REG_SLEW_BOUND_LOW = 0x18
+REG_SLEW_BOUND_HIGH = 0x1C
+REG_ACQ_THRESHOLD = 0x20
+REG_SPI_DIV = 0x24
+REG_STATUS = 0x30
+REG_DAC_CODE = 0x34
+REG_RATE = 0x38
+REG_DAC_LIMIT_COUNT = 0x3C
+REG_DAC_UPDATE_COUNT = 0x40
+REG_STEP_COUNT = 0x44
+REG_SLEW_COUNT = 0x48
+REG_ALU_WORST = 0x14
+
+PM_ALL_VALID = 0xF
+
+
+class Loop:
+    """Runs the design and the float64 model side by side on one plant each."""
+
+    def __init__(self, bench, model, plant, tod_offset=0.0):
+        self.bench = bench
+        self.model = model
+        self.plant = plant
+        self.rtl = PlantState(plant, tod_offset)
+        self.ref = PlantState(plant, tod_offset)
+        self.pending_rtl = (0, None, None, None)
+        self.pending_ref = (0, None, None, None)
+        self.epoch = 0
+        self.errors_rtl = []
+        self.errors_ref = []
+        self.worst_cycles = 0
+        self.slew_left_rtl = 0
+        self.slew_left_ref = 0
+
+    async def run(self, epochs, mode=TRACK, white_fm=None, gnss=None):
+        bench = self.bench
+        fm = np.zeros(epochs) if white_fm is None else white_fm
+        gn = np.zeros(epochs) if gnss is None else gnss
+        for index in range(epochs):
+            # tick: the outputs of the last epoch take effect
+            self.rtl.apply(*self.pending_rtl, self.model.bound)
+            self.ref.apply(*self.pending_ref, self.model.bound)
+            if self.pending_rtl[3] is not None:
+                self.slew_left_rtl = 2
+            if self.pending_ref[3] is not None:
+                self.slew_left_ref = 2
+            slewing_rtl = self.slew_left_rtl > 0
+            slewing_ref = self.slew_left_ref > 0
+            self.slew_left_rtl = max(0, self.slew_left_rtl - 1)
+            self.slew_left_ref = max(0, self.slew_left_ref - 1)
+
+            valid = mode != HOLDOVER
+            x_ag, e_t = self.rtl.measure(gn[index])
+            words = {
+                stat_bench.LS_PM_VALID: PM_ALL_VALID if valid else 0,
+                stat_bench.LS_PM_X_AG: x_ag,
+                stat_bench.LS_PM_X_AB: 0,
+                stat_bench.LS_PM_X_BG: 0,
+                stat_bench.LS_PM_E_T: e_t,
+                stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
+                stat_bench.LS_GREF_RESIDUAL: e_t,
+                stat_bench.LS_GREF_OFFSET: e_t,
+            }
+            steps, slews = len(bench.steps), len(bench.slews)
+            rate, cycles = await bench.epoch(words, slewing=slewing_rtl)
+            self.worst_cycles = max(self.worst_cycles, cycles)
+            step = bench.steps[-1] if len(bench.steps) > steps else None
+            slew = bench.slews[-1][:2] if len(bench.slews) > slews else None
+            dac = int(bench.dut.u_srv.request_reg.value)
+            self.pending_rtl = (rate, dac, step, slew)
+
+            _, e_t_ref = self.ref.measure(gn[index])
+            self.pending_ref = self.model.epoch(
+                mode, e_t_ref if valid else None, e_t_ref if valid else None, slewing_ref)
+
+            self.rtl.dac = bench.dac.code if bench.dac.code is not None else self.rtl.dac
+            self.rtl.advance(self.epoch, fm[index])
+            self.ref.advance(self.epoch, fm[index])
+            self.errors_rtl.append(self.rtl.tod)
+            self.errors_ref.append(self.ref.tod)
+            self.epoch += 1
+
+
+async def make_bench(dut, cycles=3_000_000):
+    bench = StatBench(dut)
+    start_watchdog(dut.clk, cycles)
+    await bench.start()
+    return bench
+
+
+def rms(values):
+    return float(np.sqrt(np.mean(np.square(values))))
+
+
+async def configure(bench, tc_log2=4, fit_log2=5, **config):
+    await bench.write(WINDOW_SRV, REG_LOOP, tc_log2 | (fit_log2 << 8))
+    for name, value in config.items():
+        await bench.write(WINDOW_SRV, globals()["REG_" + name.upper()], value)
+    await bench.write(WINDOW_SRV, REG_CTRL, 1)
+
+
+@cocotb.test()
+async def test_loop_response(dut):
+    """Response to a 40 ns time offset at time constants 16 and 4,096."""
+    bench = await make_bench(dut)
+    for tc_log2, epochs in ((4, 120), (12, 60)):
+        await bench.restart()
+        await configure(bench, tc_log2=tc_log2)
+        model = ServoModel(tc_log2=tc_log2, fit_log2=5)
+        plant = Plant(1, offset=0.0, white_fm=0.0, gnss_noise=0.0)
+        loop = Loop(bench, model, plant, tod_offset=40.0)
+        await loop.run(epochs)
+        rtl, ref = np.array(loop.errors_rtl), np.array(loop.errors_ref)
+        worst = float(np.max(np.abs(rtl - ref)))
+        dut._log.info("time constant 2^%d: error %.2f ns after %d epochs, model %.2f ns, "
+                      "largest difference %.3f ns", tc_log2, rtl[-1], epochs, ref[-1], worst)
+        assert worst < 0.05 + 0.01 * 40.0, f"response differs from the model by {worst:.3f} ns"
+        # the loop must actually pull the offset in
+        assert abs(rtl[-1]) < abs(rtl[0])
+    await report_cycles(bench, dut)
+
+
+@cocotb.test()
+async def test_steady_state(dut):
+    """Steady-state rms time error within 10% of the model under identical noise."""
+    bench = await make_bench(dut)
+    await configure(bench, tc_log2=4)
+    epochs, settle = 520, 120
+    plant = Plant(2, offset=3e-10, white_fm=2e-11, gnss_noise=2.0)
+    white_fm, gnss = plant.noise(epochs)
+    loop = Loop(bench, ServoModel(tc_log2=4, fit_log2=5), plant)
+    await loop.run(epochs, white_fm=white_fm, gnss=gnss)
+    rms_rtl = rms(loop.errors_rtl[settle:])
+    rms_ref = rms(loop.errors_ref[settle:])
+    dut._log.info("steady state over %d epochs: rms time error %.3f ns, model %.3f ns (ratio %.3f)",
+                  epochs - settle, rms_rtl, rms_ref, rms_rtl / rms_ref)
+    assert abs(rms_rtl / rms_ref - 1.0) <= 0.10
+    assert not bench.dac.errors, bench.dac.errors
+    await report_cycles(bench, dut)
+
+
+@cocotb.test()
+async def test_holdover(dut):
+    """500 epochs of holdover on the aging fit, error within 1.2 times the model's."""
+    bench = await make_bench(dut)
+    await configure(bench, tc_log2=4, fit_log2=5)
+    track, hold = 160, 500
+    plant = Plant(3, offset=2e-10, aging=4e-14, white_fm=1e-12, gnss_noise=0.5)
+    white_fm, gnss = plant.noise(track + hold)
+    loop = Loop(bench, ServoModel(tc_log2=4, fit_log2=5), plant)
+    await loop.run(track, white_fm=white_fm[:track], gnss=gnss[:track])
+    start_rtl, start_ref = loop.errors_rtl[-1], loop.errors_ref[-1]
+    await loop.run(hold, mode=HOLDOVER, white_fm=white_fm[track:], gnss=gnss[track:])
+    end_rtl, end_ref = loop.errors_rtl[-1], loop.errors_ref[-1]
+    dut._log.info("holdover: time error %.3f ns after %d epochs (from %.3f), model %.3f ns "
+                  "(from %.3f)", end_rtl, hold, start_rtl, end_ref, start_ref)
+    assert abs(end_rtl) <= 1.2 * abs(end_ref)
+    status = await bench.read(WINDOW_SRV, REG_STATUS)
+    assert status & (1 << 3), "holdover not reported"
+    await report_cycles(bench, dut)
+
+
+@cocotb.test()
+async def test_acquisition(dut):
+    """A lagging ToD is stepped forward and a leading one slewed back."""
+    bench = await make_bench(dut)
+    for offset in (-5000.0, 300.0):
+        await bench.restart()
+        await configure(bench, tc_log2=4, slew_bound_low=3 << 30, slew_bound_high=0)
+        model = ServoModel(tc_log2=4, fit_log2=5, slew_bound=3 << 30)
+        plant = Plant(4, offset=0.0, white_fm=0.0, gnss_noise=0.0)
+        loop = Loop(bench, model, plant, tod_offset=offset)
+        steps, slews = len(bench.steps), len(bench.slews)
+        await loop.run(6, mode=ACQUIRE)
+        dut._log.info("acquisition from %.0f ns: steps %s, slews %s, time error %.3f ns",
+                      offset, bench.steps[steps:], bench.slews[slews:], loop.errors_rtl[-1])
+        if offset < 0:
+            assert len(bench.steps) - steps == 1 and len(bench.slews) == slews
+        else:
+            assert len(bench.slews) - slews == 1 and len(bench.steps) == steps
+            assert bench.slews[-1][2] == 1, "slew must be negative"
+        assert abs(loop.errors_rtl[-1]) < 0.01
+        assert abs(loop.errors_rtl[-1] - loop.errors_ref[-1]) < 0.01
+
+
+@cocotb.test()
+async def test_dac_limit(dut):
+    """A code beyond the DAC range is clamped, raises dac_limit and holds the integrator."""
+    bench = await make_bench(dut)
+    low, high = 0x80000 - 400, 0x80000 + 400
+    await configure(bench, tc_log2=4, dac_min=low, dac_max=high)
+    model = ServoModel(tc_log2=4, fit_log2=5, dac_min=low, dac_max=high)
+    plant = Plant(5, offset=1e-10, white_fm=0.0, gnss_noise=0.0)
+    loop = Loop(bench, model, plant)
+    await loop.run(80)
+    limits = bench.events.get("dac_limit", 0)
+    count = await bench.read(WINDOW_SRV, REG_DAC_LIMIT_COUNT)
+    dut._log.info("DAC limit: %d events, code %#x, frames %d", limits, bench.dac.code,
+                  len(bench.dac.frames))
+    assert limits > 0 and count == limits
+    assert bench.dac.code == low
+    assert bench.dac.frames[0] == 0x80000
+    assert not bench.dac.errors, bench.dac.errors
+    rtl, ref = np.array(loop.errors_rtl), np.array(loop.errors_ref)
+    assert float(np.max(np.abs(rtl - ref))) < 0.5
+    assert await bench.read(WINDOW_SRV, REG_STATUS) & (1 << 2)
+    await bench.write(WINDOW_SRV, REG_STATUS, 1 << 2)
+    await bench.write(WINDOW_SRV, REG_DAC_LIMIT_COUNT, 0)
+    assert await bench.read(WINDOW_SRV, REG_DAC_LIMIT_COUNT) == 0
+
+
+@cocotb.test()
+async def test_registers(dut):
+    """Shadowed configuration, unmapped offsets and reset in mid-epoch."""
+    bench = await make_bench(dut)
+    await bench.write(WINDOW_SRV, REG_LOOP, 0x0507)
+    assert await bench.read(WINDOW_SRV, REG_LOOP) == 0x0507
+    await bench.write(WINDOW_SRV, REG_CTRL, 1)
+    assert int(dut.loop_rate_enable.value) == 0, "enable before the tick"
+    await bench.tick()
+    await FallingEdge(dut.clk)
+    assert int(dut.loop_rate_enable.value) == 1
+    for address in (0x028, 0x04C, 0x3FC):
+        _, error = await bench.access(WINDOW_SRV, address)
+        assert error
+
+    # reset while the program runs, and an access in the first cycle after it
+    await FallingEdge(dut.clk)
+    dut.program_start.value = 1
+    await FallingEdge(dut.clk)
+    dut.program_start.value = 0
+    await ClockCycles(dut.clk, 40)
+    await FallingEdge(dut.clk)
+    dut.rst.value = 1
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    dut.reg_req.value = 1 << WINDOW_SRV
+    dut.reg_addr.value = REG_LOOP
+    await FallingEdge(dut.clk)
+    dut.reg_req.value = 0
+    for _ in range(4):
+        assert not int(dut.reg_ack.value)
+        await FallingEdge(dut.clk)
+    assert await bench.read(WINDOW_SRV, REG_LOOP) == 0x0606
+    assert await bench.read(WINDOW_SRV, REG_CTRL) == 0
+    assert int(dut.loop_rate_enable.value) == 0
+    await configure(bench, tc_log2=4)
+    plant = Plant(6, offset=0.0, white_fm=0.0, gnss_noise=0.0)
+    loop = Loop(bench, ServoModel(tc_log2=4, fit_log2=5), plant, tod_offset=10.0)
+    await loop.run(20)
+    assert abs(loop.errors_rtl[-1] - loop.errors_ref[-1]) < 0.01
+
+
+async def report_cycles(bench, dut):
+    worst = await bench.read(WINDOW_ALU, REG_ALU_WORST)
+    dut._log.info("program: worst run %d cycles (bound 3000)", worst)
+    assert worst <= 3000
