@@ -331,7 +331,7 @@ async def test_latency_check(dut):
         "mul r1, r2, r3\nli r1, 2\nnop 5\nend",                # write lands before an older one
         "mul r1, r2, r3\nend",                                   # pending at end
         "mul r1, r2, r3\ncall f\nend\nf:\nret",                # pending at call
-        "li r1, 1\nbr x\nx:\nnop 1\nadd r2, r1, r1\nnop 2\nend",  # jump costs only two
+        "mul r1, r2, r3\nbr x\nx:\nnop 1\nadd r2, r1, r1\nnop 2\nend",  # jump costs two
         "call a\nend\na:\ncall b\nret\nb:\ncall c\nret\nc:\ncall d\nret\nd:\ncall e\nret\ne:\nret",
     ]
     accepted = [
