@@ -57,15 +57,17 @@ module skd_lbk_track #(
   localparam [3:0] STEP_CLAMP = 4'd11;
   localparam [3:0] STEP_WRITE = 4'd12;
 
+  // The operands are sign-extended 32-bit words, so the sum overflows the
+  // word exactly when its top three bits differ, and no compare is needed.
   function [WORD_W-1:0] saturate;
-    input signed [WIDE_W-1:0] value;
+    input [WIDE_W-1:0] value;
     begin
-      if (value > WORD_MAX) begin
-        saturate = WORD_MAX[WORD_W-1:0];
-      end else if (value < WORD_MIN) begin
+      if (value[WIDE_W-1:WORD_W-1] == {(WIDE_W - WORD_W + 1) {value[WIDE_W-1]}}) begin
+        saturate = value[WORD_W-1:0];
+      end else if (value[WIDE_W-1]) begin
         saturate = WORD_MIN[WORD_W-1:0];
       end else begin
-        saturate = value[WORD_W-1:0];
+        saturate = WORD_MAX[WORD_W-1:0];
       end
     end
   endfunction

@@ -74,6 +74,9 @@ class Bench:
         self.decided = []
         self.faults = 0
         self.corr_seen = 0
+        self.live_cycles = {}
+        self.tick_cycles = []
+        self.bedge_records = []
         self.lat_trace = []
 
     # TIME BASE
@@ -158,6 +161,10 @@ class Bench:
                 if self.last[name] != value:
                     getattr(dut, name).value = value
                     self.last[name] = value
+            if inp["epoch_tick"] and not inp["rst"]:
+                self.tick_cycles.append(c)
+            if inp["s_bedge_valid"]:
+                self.bedge_records.append((c, inp["s_bedge_coarse"], inp["s_bedge_fine"]))
             await ReadOnly()
             expected = self.model.step(inp)
             if self.checked:
@@ -202,6 +209,8 @@ class Bench:
             assert lat_max >= record["latency"], f"cycle {c}: lat_max below a record latency"
             if record["gate"]:
                 self.tagged.append(record)
+            elif not record["cal"]:
+                self.live_cycles.setdefault(record["channel"], []).append(c)
         # lat_max follows the latencies in use six cycles back, and a rise at once
         self.lat_trace.append(max(expected["lat_use"]))
         if len(self.lat_trace) > 40:
@@ -337,6 +346,32 @@ async def registers(dut):
     assert bench.reg_results[-1] == (6, 0)
 
 
+def check_schedule(bench, channels, guard, windows):
+    """Checks of the slot rules on the pulses seen, apart from the model."""
+    ticks = bench.tick_cycles
+    for index, (cycle, channel, code) in enumerate(bench.pulses):
+        assert channel in channels
+        epoch_start = max(t for t in ticks if t < cycle)
+        same_epoch = [p for p in bench.pulses if p[1] == channel and epoch_start < p[0] <= cycle]
+        assert len(same_epoch) == 1, f"channel {channel}: two pulses in the epoch of {epoch_start}"
+        if index:
+            previous = bench.pulses[index - 1][0]
+            assert any(previous < d <= cycle for d, _, _, _ in bench.decided), \
+                f"pulse at {cycle} while the injection of {previous} was open"
+        start, length = windows.get(channel, (0, 0))
+        assert not start <= cycle - epoch_start < start + length, f"pulse at {cycle} in the live window"
+        if channel == bench.ch_b:
+            record_cycle, coarse_b, fine_b = max(r for r in bench.bedge_records if r[0] < cycle)
+            edge = bench.tod_true(coarse_b) - fine_b
+            arrival = (bench.tod_true(cycle) + code * P_EXACT / 256 + bench.path_true[channel]
+                       + bench.lat_true[channel])
+            phase = ((arrival - edge) % (48 * P_EXACT)) / P_EXACT
+            assert 22.5 <= phase <= 25.5, f"B return {phase:.2f} periods after an edge"
+        else:
+            near = [r for r in bench.live_cycles.get(channel, []) if cycle - 1 - guard <= r <= cycle - 2]
+            assert not near, f"pulse at {cycle} within the guard of live records {near}"
+
+
 def setup_loop(bench, channels, epoch, path=3 * 136533):
     bench.tick_period = epoch
     bench.tick_phase = bench.cycle + 10
@@ -362,10 +397,11 @@ async def schedule_and_tracking(dut):
     bench.write(lm.GATE_HALF, 60000)
     await bench.settle()
     for epoch in range(24):
-        start_cycle = bench.cycle
-        # live events on channel 0 close to its slot push it back by the guard
-        for offset in (5, 60, 500):
-            bench.add_event(0, bench.tod_true(start_cycle + offset))
+        tick = bench.tick_phase + bench.tick_period * ((bench.cycle - bench.tick_phase) // 1400 + 1)
+        # live records of channel 0 leave just before its first possible slot,
+        # and once more while it waits, so the guard moves the slot twice
+        for offset in (-12.5, 25.5, 500.5):
+            bench.add_event(0, bench.tod_true(tick + offset) - bench.lat_true[0])
         if epoch == 6:
             bench.cal_active = 1 << 1
         if epoch == 9:
@@ -378,6 +414,7 @@ async def schedule_and_tracking(dut):
         codes = by_channel[ch]
         assert codes[:8] == [lm.bitrev8(i) for i in range(8)], f"channel {ch} dither {codes[:8]}"
     assert len(by_channel[1]) < len(by_channel[0])
+    check_schedule(bench, channels, guard=40, windows={1: (10, 300)})
     kinds = [kind for _, _, kind, _ in bench.decided]
     assert kinds.count(lm.SAMPLE) >= 70, kinds
     for ch in channels:

@@ -1,0 +1,238 @@
+Loopback calibration and latency correction (skd_lbk)
+=====================================================
+
+Each channel's front end adds a latency L_ch between its input pin and the
+interpolator, so the fine time of a record is the true event time plus L_ch.
+``skd_lbk`` measures L_ch by sending a pulse from its loopback output through
+a fixed board path into one front end at a time, tracks each channel's latency
+and drift with an alpha-beta filter, and subtracts the estimate from every
+record at stage 5 of the record pipeline. It also tags the return of the open
+injection, so that the reorder buffer in ``skd_tsc`` can take the decision
+once the gate has closed.
+
+We count time in fine units (2^-16 ns). A time of day ``{sec, ns, frac}`` is
+read as the fine count (sec x 10^9 + ns) x 2^16 + frac, and every sum and
+difference of times below is taken on that count. P_f = 136533 and the span of
+permitted latencies is 16 P_f = 2184528. Cycle numbers refer to the cycle in
+which a signal is high or a register holds a value.
+
+Record path
+-----------
+
+A record on ``s_fine_*`` in cycle i leaves on ``m_corr_*`` in cycle i+6. The
+path never stalls and takes one record per cycle.
+
+======================= ===================================================
+field                   value
+======================= ===================================================
+``m_corr_latency``      L_use of the record's channel in cycle i (0 for a
+                        channel number of N_CH or more)
+``m_corr_time``         ``s_fine_time`` - ``m_corr_latency``, with the borrow
+                        through nanoseconds and seconds (seconds wrap
+                        modulo 2^48)
+``m_corr_lat_range``    the range flag of the channel in cycle i
+``m_corr_gate``         the loopback tag (see Gate)
+other fields            passed through unchanged
+======================= ===================================================
+
+L_use is the latency in use of a channel. It is always within 0 to 16 P_f,
+and its range flag is set when the tracker or a load produced a value outside
+that span, which was then clamped (see Tracker).
+
+``lat_max`` is the largest latency in use over all channels, not only the
+enabled ones, because every channel's records are corrected. In cycle c it is
+at least L_use of every channel in every cycle from c-6 to c-2. A record
+leaving in cycle c therefore never carries more than ``lat_max``. After a
+latency falls, ``lat_max`` follows within 18 cycles.
+
+Injection schedule
+------------------
+
+An accepted ``epoch_tick`` in cycle t0 starts an epoch, and the epoch cycle
+of cycle c is k = c - t0. At the tick:
+
+- every enabled channel of the previous epoch that has not yet had its pulse
+  is skipped, including one that is being prepared or is waiting for its slot.
+  Each skip adds one to SKIPPED and coasts the channel's tracker, and
+  ``lbk_fault`` pulses in t0+1.
+- the pending set is loaded with the ENABLE register as written, and every
+  shadowed register takes its written value, in force from t0+1.
+
+One injection is open at a time. In a cycle c without a tick, with no
+injection open and no channel chosen, the lowest pending channel leaves the
+pending set. If its ``cal_active`` bit is high in cycle c it gets no
+injection this epoch and its tracker coasts, without a count or a fault, and
+the next channel can be taken in c+1. Otherwise the channel is chosen and its
+pulse is prepared:
+
+- the fine code is bitreverse8(n), where n is the number of earlier pulses
+  of that channel since reset, modulo 256. The codes of a channel therefore run
+  0, 128, 64, 192, 32 and so on, which spreads the interpolator's table error
+  over the period so that it averages out in the tracker.
+- the code's delay is O = floor((code x 136533 + 128) / 256) fine units, and
+  K = O + D_path, with D_path the channel's PATH register in force.
+
+For a user or GNSS channel the pulse is placed in the first cycle p >= c+7
+that meets both conditions below. A tick before that cycle skips the channel
+instead.
+
+- Live window. k(p) is outside [START, START + LENGTH) of the channel.
+- Guard. No live record of the channel left on ``m_corr`` in the cycles from
+  p-1-G to p-2, where G is the GUARD register in force when that record left.
+  A live record is one with ``m_corr_gate`` and ``m_corr_cal`` low. A record
+  in cycle p-1 does not move the pulse, because the decision is registered.
+
+Oscillator B's channel (N_IN+1) gets no guard, because B's records arrive
+every 48 cycles. Its pulse is placed midway between B edges, from the epoch
+record of B that ``skd_tsc`` sends on ``s_bedge_*`` (coarse C_b, fine f_b).
+Only a record accepted in the current epoch counts, and one in the tick cycle
+belongs to the new epoch. Let r be the cycle of that record and
+w = max(c+6, r+1). The pulse is the first cycle p >= w+19 whose epoch cycle is
+outside B's live window and for which
+
+  (coarse_count(p) - C_b) mod 48 = (24 - k_off) mod 48, with
+  k_off = floor((K + f_b + L_use,B + 68266) / 136533)
+
+where L_use,B is B's latency in use in cycle w+2. The return then reaches B's
+interpolator within half a cycle of the midpoint between two B edges. The
+phase count needs B's record to be younger than 4096 cycles, and it is usable
+from cycle r + max(1, ceil(A / 47)), where A = ``coarse_count`` -
+``s_bedge_coarse`` in cycle r. A channel that does not find its slot before
+the next tick is skipped at that tick.
+
+In cycle p ``lbk_pulse`` is high for one cycle with ``lbk_sel`` one-hot on the
+channel and ``lbk_fine`` equal to the code. Both are zero in every other
+cycle. The injection is open from p until its decision. We take
+C_inj = ``coarse_count`` and T_inj = ``tod_time`` of cycle p.
+
+Gate
+----
+
+The gate of an injection spans G_low = T_inj + K - H to
+G_high = T_inj + K + H in corrected time, where H is GATE_HALF in force when
+the channel was chosen (at most 2 P_f, so the whole gate is at most four
+coarse periods, narrower than B's edge spacing). The expected corrected return
+is T_inj + K, because the return's fine time is T_inj + D_path + L_ch and the
+record path subtracts L_use, which is the current estimate of L_ch.
+
+``gate_active`` is high from p+4 until the cycle of the decision, and low from
+the cycle after it. While it is high, ``gate_end_time`` = G_high and does not
+change. The reorder buffer compares this value with its watermark on the same
+corrected time base.
+
+A record that enters in cycle i is tagged (``m_corr_gate`` high in i+6) when,
+in cycle i+4, ``gate_active`` is high, the record's channel is the open
+channel, its ``cal`` bit is low and G_low <= corrected time <= G_high. Every
+tagged record therefore has a corrected time of at most ``gate_end_time``.
+
+Decision
+--------
+
+A pulse on ``s_decision_valid`` in cycle d is taken only while an injection is
+open (otherwise it is ignored). It closes the injection, and the next channel
+can be chosen from d+1. ``s_decision_channel`` and ``s_decision_time`` are not
+used, because the open channel is known and the measurement is made on coarse
+counts.
+
+============ ===============================================================
+kind         action
+============ ===============================================================
+SAMPLE       SAMPLES + 1, tracker update with L_meas (below)
+COLLIDE      COLLISIONS + 1, ``lbk_fault`` in d+1, tracker coasts
+MISSING      MISSING + 1, ``lbk_fault`` in d+1, tracker coasts
+code 3       handled as MISSING
+============ ===============================================================
+
+The measurement is the raw fine time of the returned record less the injection
+time and the board path:
+
+  L_meas = dC x 136533 - fine - K, with dC = (decision coarse - C_inj) mod 2^32
+
+With the ToD at its nominal rate this equals (corrected time + latency used) -
+T_inject - D_path. We take coarse counts so that a ToD step or slew between
+injection and return does not enter the measurement. A SAMPLE with dC of 512
+or more is counted but coasts the tracker instead.
+
+Tracker
+-------
+
+Each channel holds an estimate E and a drift V, both signed 32-bit. V carries
+kb fraction bits, so the drift per epoch is V / 2^kb fine units. With
+rnd(x, s) = floor((x + 2^(s-1)) / 2^s) for s > 0 and rnd(x, 0) = x, and sat
+the saturation to the signed 32-bit range, one step is:
+
+  pred = sat(E + rnd(V, kb))
+
+  update with L_meas: r = sat(L_meas - pred), E' = sat(pred + rnd(r, ka)),
+  V' = sat(V + r)
+
+  coast: E' = pred, V' = V
+
+  live = E' + rnd(V', kb + 1) (not saturated)
+
+  L_use = min(max(live, 0), 16 P_f), and the range flag is set when
+  live != L_use.
+
+This is an alpha-beta filter with alpha = 2^-ka and beta = 2^-kb, because
+V / 2^kb grows by r / 2^kb. The latency in use runs half an epoch of drift
+ahead of the estimate at the sample, so live records see the latency of the
+middle of the epoch. The gains ka and kb come from the GAIN register in force
+when the step starts. We document ka = 2 to 3 with kb = 2 ka + 1 as the gains
+that meet the specification's target of 4 ps rms residual latency error.
+
+Steps run one at a time. A SAMPLE waits in a one-entry buffer and goes first,
+then the coasts in order of channel number. A request raised in cycle y (the
+SAMPLE in d+5, a coast from a tick in t0+1, from a decision in d+1, from a
+passed-over calibrating channel in c+1) can start from y+1. A step that starts
+in cycle x writes its result at the end of cycle x+12, so its L_use is in use
+for records entering from x+13, and the next step can start in x+13.
+
+A write of INIT for a channel, with its request in cycle q, sets E to the
+written value, V to 0 and L_use and the flag as above, in use from q+2. A
+tracker result due in the same cycle waits one cycle. A step of the same
+channel that is running in cycle q+1, or starts in it, is discarded. Channels
+outside the enable mask get no steps, so their latency in use stays at the
+loaded value.
+
+Measured tracking
+-----------------
+
+``make unit-lbk`` runs the tracker inside the whole unit with the testbench as
+front end and reorder buffer, at a 120-cycle epoch for 500 epochs. The path
+latency drifts 2 ps per epoch, each return has 3 ps rms of Gaussian jitter,
+and the interpolator's bins vary by +/-50% around 8.14 ps with an ideal
+code-density table, so the quantization error follows the dithered code. The
+residual is L_use less the true latency, sampled eight times per epoch, from
+the first epoch on, with the estimate loaded with the true starting latency.
+
+=========== ================= ================== ========================
+gains       residual, large   residual, small    target
+=========== ================= ================== ========================
+ka 2, kb 5  2.29 ps rms       2.29 ps rms        4 ps rms
+ka 3, kb 7  3.03 ps rms       3.03 ps rms        4 ps rms
+=========== ================= ================== ========================
+
+Reset
+-----
+
+``rst`` clears every register of the unit, including the estimates and
+counters. While ``rst`` is high, and in the first cycle after it falls, the
+unit takes no record, decision, B record, tick or register request, and
+``lbk_pulse``, ``lbk_sel``, ``m_corr_valid``, ``s_reg_ack`` and ``lbk_fault``
+are low. An injection open at reset is dropped without a count.
+
+Limitations
+-----------
+
+- A live event that merges with the loopback pulse inside the front end gives
+  one record, which cannot be told apart from the return. The live window and
+  the guard keep expected events away from the slot.
+- A host load of INIT on the channel of an open injection changes the
+  corrected time of its return, which can then miss the gate (MISSING).
+- A ToD step between a pulse and its return moves the return against the gate
+  and usually gives MISSING.
+- The guard runs from the cycle in which a live record leaves this unit, which
+  is a variable time after its event because of the merge queue in
+  ``skd_tsc``. GUARD should include that margin.
+- The epoch cycle count saturates at 2^32 - 1 cycles, far beyond the longest
+  interval of one second.
