@@ -1,0 +1,246 @@
+skd_srv servo
+=============
+
+The servo steers the output time of day (ToD) so that the ensemble time plus
+the steering follows GNSS. We split it in two. The hardware in ``skd_srv``
+holds the configuration, the program state, the actuation words towards
+``skd_tod`` and the SPI master of the EFC DAC. The loop itself is part of the
+epoch program (``ucode/srv.s``), which runs on ``skd_alu`` once per epoch.
+
+Loop
+----
+
+The loop is type II. Its error is the measured output error e_T (ToD minus
+GNSS, from ``skd_pm``). This is the ensemble's offset from GNSS plus the
+steering already applied, and we take it as measured rather than rebuilding
+it from the steering history, so no phase sum drifts in fixed point. The
+proportional-integral filter is set by the time constant tau = 2^m epochs
+(m = 4 to 12, so tau = 16 to 4,096). The integral part is carried by the EFC
+DAC in whole LSBs. The rate register ``loop_rate`` carries the rest: the
+proportional term, the part of the integral below one LSB and the frequency of
+A against the ensemble.
+
+Quantities and units:
+
+========= =============================================== =====================
+symbol    meaning                                         unit
+========= =============================================== =====================
+e_T       output time error of this epoch                 2^-16 ns (fine)
+e         acquisition residual, ToD minus GNSS in         2^-16 ns
+          (-I/2, I/2]
+I         epoch interval in ns (``interval_us`` x 1,000)  ns
+F         integrator (frequency)                          2^-64 (fraction)
+g         EFC gain per DAC LSB (``EFC_GAIN``)             2^-64 per LSB
+f_A       A's frequency against the ensemble (r42)        2^-64
+D         DAC code written this epoch, D_prev the last    LSB
+a         aging slope of F                                2^-64 per epoch
+========= =============================================== =====================
+
+Fractions are shown below as real numbers (a value V in 2^-64 units is
+V / 2^64). Each epoch the program first sets the proposed integrator F' and
+the proportional term P by mode:
+
+- Tracking, e_T valid and ``tod_slewing`` low: u = e_T clamped to
+  [-2^31, 2^31 - 1] fine units, v = u / (2^16 I), P = v / 2^(m-1) and
+  F' = F + v / 2^(2m).
+- Holdover: P = 0 and F' = F + a.
+- Otherwise (acquisition, slewing, no valid e_T): P = 0 and F' = F.
+
+Then, in every mode:
+
+#. n = floor(-F' / g) and D = clamp(D_base + n, DAC_MIN, DAC_MAX).
+#. If D was clamped, the integrator is held (F' = F). Otherwise F = F'.
+#. y = -P - F is the steering frequency, and the frequency of A against the
+   ensemble over the interval in which the new rate applies is
+   f = f_A + g (D - D_prev).
+#. ``loop_rate`` = clamp(round((y - f) 2^48), -2^31, 2^31 - 1), in 2^-48.
+   Halves round up.
+
+The DAC code and the rate are written in the same run. ``skd_tod`` applies
+the rate at the next tick, and ``skd_srv`` sends the code at the next tick,
+so both take effect together.
+
+In the fixed-point program, v is formed as u times the reciprocal of I and
+the DAC quotient as -F' times the reciprocal of g (both from the ``recip``
+routine, relative error below 2^-30), and the divisions by powers of two
+round toward minus infinity. A verifier's float64 model that follows the
+equations above tracks the program within a few fs over the unit tests.
+
+While the ensemble is A alone (the program's fallback), f_A = g (D_prev -
+D_base), so f = g (D - D_base) and the rate carries only P and the part of F
+below one LSB.
+
+Aging fit and holdover
+----------------------
+
+During tracking, every epoch that updates the integrator adds f = floor(F /
+2^8) to a block of N = 2^h epochs (h = ``FIT_LOG2``, 4 to 10). With A0 the sum
+of f over the block and T the sum of its running sums, a completed block gives
+the least-squares slope
+
+  a = 2^8 x 6 ((N + 1) A0 - 2 T) / (N^3 - N)
+
+(saturated to 64 bits), which is the slope of F per epoch over the last
+completed block. An epoch that does not update the integrator (no valid e_T,
+slewing, acquisition, holdover or a clamped DAC) restarts the block, so a fit
+always spans N consecutive tracking epochs. Until the first block completes
+after reset, a = 0. In holdover the integrator advances by a every epoch.
+
+Acquisition
+-----------
+
+In acquisition the integrator holds and the program corrects the time
+offset, once per request:
+
+- A request is considered only when the residual e is valid, ``tod_slewing``
+  is low, no request was made in the last two epochs and abs(e) is above
+  ``ACQ_THRESHOLD``. The two skipped epochs are needed because the pulse of
+  the first epoch after a request was measured before the correction took
+  effect.
+- e < 0 (ToD lags): ``loop_step_valid`` pulses with ``loop_step_amount`` =
+  -e. The amount is below one second, so its nanosecond field is -e / 2^16
+  and its fraction field is the low 16 bits of -e.
+- e > 0 (ToD leads): the slew R = min(e, 2^27) x 12 x 2^32 in units of
+  2^-48/12 ns is split over the slew bound b (``SLEW_BOUND``) into n =
+  floor(R / b) and rem = R - n b, and ``loop_slew_valid`` pulses with
+  ``loop_slew_negative`` = 1, ``loop_slew_count`` = n and ``loop_slew_rem`` =
+  rem. If R / 2^32 >= b, the count does not fit and the request is n = 2^32 - 1
+  with rem = 0. A lead above 2^27 fine units (2.048 us) takes several requests.
+
+A ToD is never stepped backward, and a lead is never stepped by I - e.
+
+Hardware
+--------
+
+Configuration registers are written into shadow copies and take effect at
+the next ``epoch_tick``, so the program always sees one consistent set. The
+``interval_us`` input is sampled at the same tick. Host reads return the
+shadow copies. Status and counters act at once.
+
+Actuation words (load/store, see below):
+
+- A write of RATE sets ``loop_rate`` in the cycle after the write, and
+  ``skd_tod`` applies it at its next tick. ``loop_rate_enable`` is the
+  ``CTRL.ENABLE`` bit in force.
+- A write of DAC takes a signed 64-bit code, clamps it to [DAC_MIN, DAC_MAX]
+  and stores it as the request. A code outside the range pulses ``dac_limit``
+  for one cycle in the cycle after the write and counts in
+  ``DAC_LIMIT_COUNT``. At each ``epoch_tick`` with a request pending and the
+  SPI master idle, a frame with the request starts in that cycle. At most one
+  frame is sent per epoch, and the last request of an epoch wins. After
+  reset a request of D_base (``DAC_BASE`` reset value 0x80000) is pending, so
+  the first tick sends it.
+- A write of STEP pulses ``loop_step_valid`` in the cycle after the write,
+  with the amount formed as above from bits 45:0 of the word.
+- A write of SLEW_COUNT sets ``loop_slew_count``. A write of SLEW_GO sets
+  ``loop_slew_rem`` from bits 47:0 and ``loop_slew_negative`` from bit 63 and
+  pulses ``loop_slew_valid`` in the cycle after the write.
+
+EFC DAC frame
+~~~~~~~~~~~~~
+
+``dac_cs_n`` falls, then 24 bits follow MSB first: the command 0001 and the
+20-bit code. ``dac_mosi`` changes while ``dac_sclk`` is low and is sampled by
+the DAC on the rising edge. Each half period of ``dac_sclk`` lasts ``SPI_DIV``
+cycles (0 counts as 1), and ``dac_cs_n`` rises one half period after the last
+falling edge. ``dac_cs_n`` falls in the cycle after the tick and stays low
+for 49 half periods. All three pins
+come from flops. Between frames ``dac_cs_n`` is high and ``dac_sclk`` and
+``dac_mosi`` are low.
+
+Load/store words
+~~~~~~~~~~~~~~~~
+
+======== ============ ===== ====================================================
+word     name         acc.  content
+======== ============ ===== ====================================================
+0x100    LOOP         R     3:0 m, 11:8 h, 16 enable, 20 state ready
+0x101    EFC_GAIN     R     g
+0x102    DAC_MIN      R     lowest code
+0x103    DAC_MAX      R     highest code
+0x104    DAC_BASE     R     D_base
+0x105    SLEW_BOUND   R     b, 2^-48/12 ns per cycle
+0x106    ACQ_THRESH   R     acquisition threshold, fine units
+0x107    INTERVAL     R     ``interval_us`` in force
+0x108    STATUS       R     0 ``tod_slewing``
+0x109    DAC_CODE     R     the latest clamped request
+0x10A    RATE_READ    R     ``loop_rate``, sign-extended
+0x110    RATE         W     bits 31:0 to ``loop_rate``
+0x111    DAC          W     requested code, signed
+0x112    STEP         W     step amount, fine units
+0x113    SLEW_COUNT   W     n
+0x114    SLEW_GO      W     rem and direction, starts the slew
+0x115    READY        W     any value sets LOOP bit 20
+0x116    LOOP_STATE   W     0 holdover, 1 integrator held (shown in STATUS)
+0x140    state        R/W   64 words of program state (0x140 to 0x17F)
+======== ============ ===== ====================================================
+
+Reads of other words and of the write-only words return zero. The state
+words are RAM and hold no defined value after reset. LOOP bit 20 is cleared
+by reset, and the program then clears its state before it reads any input.
+
+Program state words used by the program:
+
+======== ===================================================
+word     content
+======== ===================================================
+0x140    epoch count (r39)
+0x141    D_prev
+0x142    F
+0x143    fit sum A0
+0x144    fit running sum T
+0x145    epochs in the current block
+0x146    slope a
+0x147    epochs left to skip after a request
+0x148    cached reciprocals, each with the value it was
+to 0x155 taken of (I, g, N^3 - N, b)
+0x150    fallback ensemble Q
+0x151    fallback ensemble f_A of the last interval
+======== ===================================================
+
+Epoch inputs
+------------
+
+The main program reads these words of ``skd_pm`` and ``skd_gref``. The map is
+provisional until the notes of those units fix it.
+
+======== ======================================================
+word     content
+======== ======================================================
+0x040    gref status: 1:0 mode (0 tracking, 1 acquisition,
+         2 holdover), 2 the epoch's pulse is valid
+0x041    gref offset of the accepted pulse, fine units
+0x042    gref residual e, fine units
+0x043    predicted offset for the next gate, written by the
+         program as this epoch's offset when the pulse is valid
+0x080    pm validity: 0 x_AG, 1 x_AB, 2 x_BG, 3 e_T
+0x081    x_AG, 0x082 x_AB, 0x083 x_BG, 0x084 e_T, fine units
+======== ======================================================
+
+Reset
+-----
+
+``rst`` returns every register to its reset value (doc/regs/srv.rst), drops
+any frame in progress with ``dac_cs_n`` high, and clears LOOP bit 20. During
+reset and in the first cycle after it no pulse leaves, no register request
+is acknowledged and no load/store access is taken.
+
+Measured results
+----------------
+
+``make unit-srv`` runs the servo with the single-member ensemble against the
+float64 model of these notes, on a plant with A at I = 1 s and a 5% error in
+the EFC gain. The last run gave:
+
+=================================== ================= ================
+case                                design            model
+=================================== ================= ================
+40 ns offset, tau = 16, 120 epochs  -0.11 ns          -0.11 ns
+40 ns offset, tau = 4,096, 60       38.86 ns          38.86 ns
+epochs
+steady-state rms time error, tau =  0.564 ns          0.564 ns
+16, 2 ns GNSS noise, 400 epochs
+time error after 500 epochs of      16.73 ns          16.73 ns
+holdover, 4e-14 aging per epoch
+worst program run (single member)   696 cycles        bound 3,000
+=================================== ================= ================
