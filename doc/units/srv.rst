@@ -201,8 +201,8 @@ to 0x155 taken of (I, g, N^3 - N, b)
 Epoch inputs
 ------------
 
-The main program reads these words of ``skd_pm`` and ``skd_gref``. The map is
-provisional until the notes of those units fix it.
+The main program reads these words of ``skd_pm`` and ``skd_gref``, as their
+register tables define them.
 
 ======== ======================================================
 word     content
