@@ -1,6 +1,15 @@
 +incdir+rtl/include
 +incdir+rtl/alu
 -f rtl/common/skd_common.f
+rtl/tod/skd_tod.v
+rtl/tod/skd_tod_counter.v
+rtl/tod/skd_tod_div12.v
+rtl/tod/skd_tod_grid.v
+rtl/tod/skd_tod_inc.v
+rtl/tod/skd_tod_offset.v
+rtl/tod/skd_tod_pulse.v
+rtl/tod/skd_tod_regs.v
+rtl/tod/skd_tod_step.v
 rtl/tsc/skd_tsc.v
 rtl/tsc/skd_tsc_capture.v
 rtl/tsc/skd_tsc_key.v
@@ -15,10 +24,24 @@ rtl/dnl/skd_dnl_ctrl.v
 rtl/dnl/skd_dnl_fine.v
 rtl/dnl/skd_dnl_hist.v
 rtl/dnl/skd_dnl_table.v
+rtl/lbk/skd_lbk.v
+rtl/lbk/skd_lbk_corr.v
+rtl/lbk/skd_lbk_regs.v
+rtl/lbk/skd_lbk_sched.v
+rtl/lbk/skd_lbk_track.v
+rtl/gref/skd_gref.v
+rtl/gref/skd_gref_add.v
+rtl/gref/skd_gref_corr.v
+rtl/gref/skd_gref_decide.v
+rtl/gref/skd_gref_regs.v
+rtl/gref/skd_gref_time_diff.v
+rtl/pm/skd_pm.v
+rtl/pm/skd_pm_div3.v
 rtl/alu/skd_alu.v
 rtl/alu/skd_alu_exec.v
 rtl/alu/skd_alu_mul.v
 rtl/alu/skd_alu_regfile.v
+rtl/alu/skd_alu_rom.v
 rtl/alu/skd_alu_seed.v
 rtl/avar/skd_avar.v
 rtl/avar/skd_avar_host.v
@@ -26,6 +49,8 @@ rtl/avar/skd_avar_sched.v
 rtl/ens/skd_ens.v
 rtl/ens/skd_ens_check.v
 rtl/ens/skd_ens_host.v
+rtl/srv/skd_srv.v
+rtl/srv/skd_srv_spi.v
 rtl/csr/skd_csr.v
 rtl/csr/skd_csr_axil.v
 rtl/csr/skd_csr_stream.v
