@@ -529,6 +529,7 @@ module skd_gnssdo #(
       .clk               (clk),
       .rst               (rst),
       .epoch_tick        (epoch_tick),
+      .interval_us       (interval_us),
       .tod_slewing       (tod_slewing),
       .loop_rate         (loop_rate),
       .loop_rate_enable  (loop_rate_enable),
