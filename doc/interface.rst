@@ -107,3 +107,35 @@ base        unit       content
 0x2400      ens        ensemble configuration and state
 0x2800      srv        servo configuration, DAC and holdover
 =========== ========== =========================================
+
+Unit behaviour
+--------------
+
+The sections below specify each unit as the host and a testbench see it.
+
+.. include:: units/csr.rst
+.. include:: units/tod.rst
+.. include:: units/tsc.rst
+.. include:: units/dnl.rst
+.. include:: units/lbk.rst
+.. include:: units/gref.rst
+.. include:: units/pm.rst
+.. include:: units/alu.rst
+.. include:: units/avar.rst
+.. include:: units/ens.rst
+.. include:: units/srv.rst
+
+Registers
+---------
+
+.. include:: regs/csr.rst
+.. include:: regs/tod.rst
+.. include:: regs/tsc.rst
+.. include:: regs/dnl.rst
+.. include:: regs/lbk.rst
+.. include:: regs/gref.rst
+.. include:: regs/pm.rst
+.. include:: regs/alu.rst
+.. include:: regs/avar.rst
+.. include:: regs/ens.rst
+.. include:: regs/srv.rst
