@@ -1,7 +1,4 @@
-; EPOCH PROGRAM
-; Loads the epoch inputs, runs the Allan and ensemble sections and then the
-; servo. The inputs stay in r32 to r39 for every section.
-
+; INPUT WORDS
         .equ    LS_GREF_STATUS, 0x040
         .equ    LS_GREF_OFFSET, 0x041
         .equ    LS_GREF_RESIDUAL, 0x042
@@ -17,6 +14,8 @@
         .default avar_epoch, avar_none
         .default ens_epoch, ens_single
 
+; EPOCH PROGRAM
+; The inputs stay in r32 to r39 for every section.
 start:
         ld      r8, LS_SRV_LOOP
         nop     4

@@ -1,8 +1,4 @@
-; SERVO
-; Type-II loop on the output time error e_T with the integral part carried
-; by the EFC DAC, acquisition steps and slews, and the holdover aging fit.
-; The equations are those of the servo notes (doc/units/srv.rst).
-
+; SERVO WORDS
         .equ    LS_SRV_LOOP, 0x100
         .equ    LS_SRV_EFC_GAIN, 0x101
         .equ    LS_SRV_DAC_MIN, 0x102
@@ -62,6 +58,7 @@
         .reg    updated, r25
         .reg    code, r26
 
+; SERVO
 servo:
         ld      loop, LS_SRV_LOOP
         ld      slewing, LS_SRV_STATUS

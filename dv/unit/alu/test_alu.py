@@ -4,7 +4,7 @@ import sys
 from fractions import Fraction
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import alu_programs
 from alu_model import AluModel, MASK, RUN_LIMIT, SAT_RECIP

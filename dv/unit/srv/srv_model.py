@@ -96,7 +96,7 @@ class Plant:
     """Oscillator A, the ToD built on it and a noisy GNSS reference, in ns."""
 
     def __init__(self, rng_seed, interval_s=1.0, offset=2e-10, aging=0.0, white_fm=1e-11,
-                 gnss_noise=2.0, gain_true=1.05e-13, dac_base=0x80000, tod_offset=0.0):
+                 gnss_noise=2.0, gain_true=1.05e-13, dac_base=0x80000):
         self.rng = np.random.default_rng(rng_seed)
         self.interval_ns = interval_s * 1e9
         self.offset = offset
@@ -105,9 +105,6 @@ class Plant:
         self.gnss_noise = gnss_noise
         self.gain = gain_true
         self.dac_base = dac_base
-        self.phase_a = 0.0
-        self.tod = tod_offset
-        self.epochs = 0
 
     def noise(self, count):
         """Draws the noise of count epochs up front, so two loops see the same."""
@@ -122,7 +119,6 @@ class PlantState:
         self.tod = tod_offset
         self.rate = 0
         self.dac = plant.dac_base
-        self.slew_left = 0.0
 
     def measure(self, gnss_error):
         return (round((self.phase_a - gnss_error) * FINE), round((self.tod - gnss_error) * FINE))

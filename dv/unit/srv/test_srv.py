@@ -7,8 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "stat"))
 import stat_bench  # noqa: E402
-from srv_model import (ACQUIRE, FINE, HOLDOVER, TRACK, Plant, PlantState,  # noqa: E402
-                       ServoModel)
+from srv_model import ACQUIRE, HOLDOVER, TRACK, Plant, PlantState, ServoModel  # noqa: E402
 from stat_bench import WINDOW_ALU, WINDOW_SRV, StatBench  # noqa: E402
 from testbench import start_watchdog  # noqa: E402
 
@@ -49,6 +48,7 @@ class Loop:
         self.errors_rtl = []
         self.errors_ref = []
         self.worst_cycles = 0
+        # epochs for which tod_slewing stays high after a slew request
         self.slew_left_rtl = 0
         self.slew_left_ref = 0
 
