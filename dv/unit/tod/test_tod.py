@@ -124,7 +124,9 @@ class TodBench:
 
     @property
     def cycle(self):
-        return len(self.rows) - 1
+        # The coarse count is the cycle number since reset, whichever of the
+        # monitor and the test runs first at a falling edge.
+        return int(self.dut.coarse_count.value)
 
     async def access(self, addr, write, data=0):
         dut = self.dut
@@ -293,3 +295,330 @@ async def rate_accumulation(dut):
     await bench.wait_cycles(100)
     bench.check()
     assert await bench.read(RATE_ACTIVE) == 0x40000000
+
+
+def amount(sec, ns, frac):
+    return ((sec & ((1 << 48) - 1)) << 46) | (ns << 16) | frac
+
+
+@cocotb.test()
+async def steps(dut):
+    bench = await make_bench(dut, 80000)
+    # whole seconds, whole intervals and a remainder
+    await bench.host_step(1_800_000_000, 3, 2500, 0x1234)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    # a remainder that crosses the next grid time
+    await bench.loop_step(amount(0, 9999, 0xFFFF))
+    await bench.wait_tick()
+    await bench.wait_tick()
+    await bench.wait_tick()
+    # refused: negative, too many intervals, remainder not below the interval
+    await bench.host_step(-5, 0, 0, 0)
+    await bench.host_step(0, 100000, 0, 0)
+    await bench.host_step(0, 0, 10000, 0)
+    await bench.loop_step(amount(1, 0, 0))
+    await bench.loop_step(amount(0, 10000, 0))
+    await bench.wait_tick()
+    # both pending at one tick: the host's applies and the loop's is refused
+    await bench.loop_step(amount(0, 700, 0x8000))
+    await bench.host_step(2, 99_990, 1, 1)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    await bench.wait_cycles(50)
+    expected = bench.check()
+    assert len(bench.events["step_done"]) == 3
+    assert len(bench.events["step_refused"]) == 6
+    assert expected[-1]["time"] >> 46 == 1_800_000_003
+
+
+@cocotb.test()
+async def slews(dut):
+    bench = await make_bench(dut, 80000)
+    await bench.set_bound(BOUND_CAP)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    assert await bench.read(BOUND_ACTIVE_LO) == BOUND_CAP & 0xFFFFFFFF
+    await bench.host_slew(3000, BOUND_CAP // 3, False)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    await bench.host_slew(1000, BOUND_CAP - 1, True)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    await bench.loop_slew(0, 12345, False)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    # a slew with a remainder not below the bound, and a bound above the cap
+    await bench.host_slew(5, BOUND_CAP, False)
+    await bench.write(BOUND_LO, 0)
+    ack = await bench.write(BOUND_HI, (BOUND_CAP + 2**32) >> 32)
+    bench.model.add(ack, "bound", BOUND_CAP + 2**32)
+    # host and loop at one tick: the host's runs
+    await bench.set_rate(-(2**31))
+    await bench.loop_slew(500, 77, True)
+    await bench.host_slew(200, 99, False)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert len(bench.events["config_error"]) == 3
+
+
+PERIOD_NS = 1000
+P_FINE_EXACT = 136533
+
+
+async def near_second(bench, intervals=99_997, ns=1234, frac=0x4321):
+    """Steps the time to just below one second with whole intervals and a remainder."""
+    await bench.host_step(0, intervals, ns, frac)
+    await bench.wait_tick()
+    await bench.wait_tick()
+
+
+def steer(bench, offset, period_ns=PERIOD_NS, first_target_ns=None, lead=1000):
+    """Remainder that puts the output's targets at `offset` fine units after the time
+    of their issue cycle, for a loop step requested now. Uses the model only."""
+    now = bench.cycle
+    bench.model.run(now + 9000 + lead, bench.loop_rate_at)
+    ticks = [c for c in bench.model.counts["ticks"] if c >= now + 40]
+    apply_tick = ticks[0]
+    visible = bench.model.visible
+    output = bench.model.outputs[0]
+    target = output.target
+    reference = visible[apply_tick + lead][1]
+    while target > reference + (period_ns << 16):
+        target -= period_ns << 16
+    while target < reference:
+        target += period_ns << 16
+    issue = apply_tick + lead
+    while visible[issue + 1][1] <= target - offset:
+        issue += 1
+    while visible[issue][1] > target - offset:
+        issue -= 1
+    remainder = target - offset - visible[issue][1]
+    assert 0 <= remainder < 2 * P_FINE_EXACT
+    return remainder, issue
+
+
+@cocotb.test()
+async def pulse_positions(dut):
+    bench = await make_bench(dut, 150000)
+    await near_second(bench)
+    await bench.configure_output(0, period=PERIOD_NS, phase_ns=0, phase_frac=0, width=3)
+    await bench.configure_output(1, period=10_000, phase_ns=500, phase_frac=0x8000, width=1)
+    await bench.enable_output(0)
+    await bench.enable_output(1)
+    # the first pulse of output 0 straddles the second and the nanosecond wrap
+    while int(dut.tod_time.value) >> 46 == 0:
+        await bench.wait_cycles(1)
+    await bench.wait_cycles(10)
+    # Offsets of the target after its issue cycle, in fine units: the earliest
+    # (-266), inside the last 4 ps of the period before the edge (-262 to -1),
+    # zero, the code boundaries around 267, mid period and the latest.
+    offsets = [-266, -262, -131, -1, 0, 1, 266, 267, 68266, 136265, 136266]
+    steered = []
+    for offset in offsets:
+        await bench.wait_tick()
+        remainder, issue = steer(bench, offset)
+        await bench.loop_step(amount(0, remainder >> 16, remainder & 0xFFFF))
+        steered.append((offset, issue))
+        await bench.wait_tick()
+        await bench.wait_cycles(1700)
+    expected = bench.check()
+    # the steering reached every offset, with the expected codes
+    for offset, issue in steered:
+        code = (512 * offset + P_FINE_EXACT) // (2 * P_FINE_EXACT)
+        assert expected[issue]["pulse"][0] == 1, f"no pulse for offset {offset} at {issue}"
+        assert bench.rows[issue]["fine"][0] == min(code, 255), f"offset {offset}"
+    # the nanosecond and second wrap inside the first pulse of output 0
+    first = next(n for n, row in enumerate(bench.rows) if row["pulse"][0])
+    assert bench.rows[first]["fine"][0] != 0
+    assert bench.rows[first]["time"] >> 46 == 0 and bench.rows[first + 1]["time"] >> 46 == 1
+    assert bench.rows[first + 1]["pulse"][0] == 1
+
+
+@cocotb.test()
+async def pulse_clamp_in_slew(dut):
+    bench = await make_bench(dut, 60000)
+    await bench.set_bound(BOUND_CAP)
+    await near_second(bench)
+    await bench.configure_output(0, period=PERIOD_NS, phase_ns=0, phase_frac=0, width=2)
+    await bench.enable_output(0)
+    await bench.wait_tick()
+    # a forward slew at the bound, long enough to outlast the next tick
+    await bench.host_slew(9000, 0, False)
+    await bench.wait_tick()
+    await bench.wait_cycles(100)
+    remainder, issue = steer(bench, 136280, lead=2000)
+    await bench.loop_step(amount(0, remainder >> 16, remainder & 0xFFFF))
+    await bench.wait_tick()
+    await bench.wait_cycles(2500)
+    expected = bench.check()
+    raw = (512 * 136280 + P_FINE_EXACT) // (2 * P_FINE_EXACT)
+    assert raw == 256
+    assert expected[issue]["pulse"][0] == 1
+    assert bench.rows[issue]["fine"][0] == 255
+    assert bench.rows[issue]["slewing"] == 1
+
+
+async def wait_change(bench, limit):
+    for _ in range(limit):
+        await bench.wait_tick()
+        if int(bench.dut.interval_changed.value):
+            return
+    bench.check()
+    raise AssertionError("no interval change")
+
+
+@cocotb.test()
+async def interval_change(dut):
+    bench = await make_bench(dut, 80000)
+    await bench.set_interval(20)
+    await bench.set_interval(30)       # does not divide a second: refused
+    await bench.set_interval(7)        # below the minimum
+    await near_second(bench, intervals=99_996)
+    # pending until the tick on the whole second
+    assert await bench.read(INTERVAL_ACTIVE) == 10
+    assert await bench.read(INTERVAL) == 20
+    await wait_change(bench, 8)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    assert await bench.read(INTERVAL_ACTIVE) == 20
+    # to 1 ms at the next whole second
+    await bench.set_interval(1000)
+    grid_ns = (int(dut.grid_time.value) >> 16) & 0x3FFFFFFF
+    intervals = (NS_PER_SEC - grid_ns) // 20_000 - 4
+    await near_second(bench, intervals=intervals, ns=0, frac=0)
+    await wait_change(bench, 4)
+    await bench.wait_cycles(500)
+    expected = bench.check()
+    assert len(bench.model.counts["interval_changed"]) == 2
+    assert sum(row["changed"] for row in bench.rows) == 2
+    assert len(bench.events["config_error"]) == 2
+    assert expected[-1]["interval"] == 1000
+    assert expected[-1]["grid"] % NS_PER_SEC == 0
+
+
+@cocotb.test()
+async def reset_in_operation(dut):
+    bench = await make_bench(dut, 60000)
+    await bench.set_bound(BOUND_CAP // 2)
+    await bench.set_rate(1 << 30)
+    await near_second(bench)
+    await bench.configure_output(0, period=PERIOD_NS, width=2)
+    await bench.enable_output(0)
+    await bench.host_slew(20000, 5, False)
+    await bench.wait_tick()
+    await bench.wait_cycles(random.randrange(100, 3000))
+    bench.check()
+    await bench.restart()
+    # a request in the first cycle after reset is not taken
+    dut.s_reg_req.value = 1
+    dut.s_reg_write.value = 1
+    dut.s_reg_addr.value = RATE
+    dut.s_reg_wdata.value = 0x1234
+    await FallingEdge(dut.clk)
+    dut.s_reg_req.value = 0
+    for _ in range(20):
+        assert int(dut.s_reg_ack.value) == 0, "request in the first cycle after reset was taken"
+        await FallingEdge(dut.clk)
+    assert await bench.read(RATE) == 0
+    assert await bench.read(INTERVAL_ACTIVE) == 10
+    assert await bench.read(out_addr(0, "enable")) == 0
+    assert await bench.read(BOUND_ACTIVE_LO) == 0
+    await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert bench.rows[0]["time"] == 0
+
+
+@cocotb.test()
+async def registers(dut):
+    bench = TodBench(dut)
+    start_watchdog(dut.clk, 20000)
+    start_clock(dut.clk)
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    dut.rst.value = 1
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    bench.recording = True
+    bench.sample()
+    cocotb.start_soon(bench.monitor())
+    # cycle 0 is the first cycle after reset: a request here is not taken
+    dut.s_reg_req.value = 1
+    dut.s_reg_write.value = 0
+    dut.s_reg_addr.value = INTERVAL_ACTIVE
+    await FallingEdge(dut.clk)
+    # cycle 1: the first request that is served
+    dut.s_reg_req.value = 1
+    dut.s_reg_addr.value = INTERVAL_ACTIVE
+    await FallingEdge(dut.clk)
+    dut.s_reg_req.value = 0
+    acks = []
+    for _ in range(20):
+        if int(dut.s_reg_ack.value):
+            acks.append((bench.cycle, int(dut.s_reg_rdata.value), int(dut.s_reg_err.value)))
+        await FallingEdge(dut.clk)
+    assert acks == [(3, 10, 0)], acks
+    # unmapped offsets
+    for addr in (0x00C, 0x024, 0x0FC, OUT_BASE + 0x20 * bench.n_out, OUT_BASE + 0x18, 0x3FC):
+        _, err, _ = await bench.access(addr, False)
+        assert err, f"{addr:#x} should be unmapped"
+    # read back
+    for addr, value in ((RATE, 0x89ABCDEF), (STEP_SEC_LO, 0x12345678), (STEP_NS, 999_999),
+                        (SLEW_COUNT, 0xFFFFFFFF), (SLEW_REM_HI, 0x8000_0123)):
+        await bench.write(addr, value)
+        assert await bench.read(addr) == value
+    # snapshot: time and coarse count latched in one cycle
+    ack = await bench.write(CONTROL, CONTROL_SNAPSHOT)
+    taken = ack - 1
+    coarse = await bench.read(SNAP_COARSE)
+    sec = await bench.read(SNAP_SEC_LO) | (await bench.read(SNAP_SEC_HI) << 32)
+    ns = await bench.read(SNAP_NS)
+    frac = await bench.read(SNAP_FRAC)
+    assert coarse == taken
+    assert (sec << 46 | ns << 16 | frac) == bench.rows[taken]["time"]
+    # output configuration checks
+    for field, value in (("period", 999), ("period", 3000), ("phase_ns", NS_PER_SEC), ("width", 0)):
+        _, err, _ = await bench.access(out_addr(0, field), True, value)
+        assert not err
+    await bench.wait_cycles(3)
+    assert len(bench.events["config_error"]) == 4
+    assert await bench.read(out_addr(0, "period")) == NS_PER_SEC
+    # events register, write one to clear
+    assert await bench.read(EVENTS) & 1
+    await bench.write(EVENTS, 1)
+    assert await bench.read(EVENTS) & 1 == 0
+    # load/store window: data exactly two cycles after the read, zero otherwise
+    words = {0: 10, 1: 10000 << 16, 2: 100000, 8: 0}
+    for word, value in words.items():
+        await FallingEdge(dut.clk)
+        dut.s_ls_rd.value = 1
+        dut.s_ls_addr.value = word
+        seen = []
+        for cycle in range(4):
+            await FallingEdge(dut.clk)
+            dut.s_ls_rd.value = 0
+            seen.append(int(dut.s_ls_rdata.value))
+        assert seen == [0, value, 0, 0], (word, seen)
+    await FallingEdge(dut.clk)
+    dut.s_ls_rd.value = 1
+    dut.s_ls_addr.value = 0x040
+    await FallingEdge(dut.clk)
+    dut.s_ls_rd.value = 0
+    for _ in range(3):
+        assert int(dut.s_ls_rdata.value) == 0
+        await FallingEdge(dut.clk)
+    # history: T(C) read one cycle after the request, for ages 1 to 120
+    await bench.wait_cycles(130)
+    for age in (1, 2, 60, 119, 120):
+        await FallingEdge(dut.clk)
+        target = bench.cycle - age
+        dut.hist_rd_en.value = 1
+        dut.hist_rd_addr.value = target & 0x7F
+        await FallingEdge(dut.clk)
+        dut.hist_rd_en.value = 0
+        assert int(dut.hist_rd_data.value) == bench.rows[target]["time"], f"age {age}"
