@@ -104,3 +104,4 @@ run-one: $(MODE)-run
 endif
 
 include $(sort $(wildcard tools/*.mk))
+include ucode/ucode.mk
