@@ -230,6 +230,16 @@ class TodBench:
         ack = await self.write(out_addr(index, "enable"), int(enable))
         self.model.add(ack, "out_enable", index, enable)
 
+    async def ls_read(self, word):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.s_ls_rd.value = 1
+        dut.s_ls_addr.value = word
+        await FallingEdge(dut.clk)
+        dut.s_ls_rd.value = 0
+        await FallingEdge(dut.clk)
+        return int(dut.s_ls_rdata.value)
+
     async def wait_cycles(self, count):
         for _ in range(count):
             await FallingEdge(self.dut.clk)
@@ -326,6 +336,11 @@ async def steps(dut):
     await bench.wait_tick()
     await bench.wait_tick()
     await bench.wait_cycles(50)
+    # epoch number of the grid time in the load/store window
+    grid = int(dut.grid_time.value)
+    grid_sec, grid_ns = grid >> 46, (grid >> 16) & 0x3FFFFFFF
+    number = await bench.ls_read(3)
+    assert number == grid_sec * 100000 + grid_ns // 10000, (number, grid_sec, grid_ns)
     expected = bench.check()
     assert len(bench.events["step_done"]) == 3
     assert len(bench.events["step_refused"]) == 6
@@ -360,8 +375,9 @@ async def slews(dut):
     await bench.wait_tick()
     await bench.wait_tick()
     await bench.wait_cycles(100)
-    bench.check()
+    bench.check(fields=("time", "tick", "grid", "slewing"))
     assert len(bench.events["config_error"]) == 3
+    assert sum(row["slewing"] for row in bench.rows) > 4000
 
 
 PERIOD_NS = 1000

@@ -15,6 +15,7 @@ STEP_DELAY = 7         # a step shows in tod_time from index C + 7
 STEP_READY = 35        # a step applies at the first tick at or after request + 35
 INTERVAL_LEAD = 8      # an interval acked at a is pending for ticks at a + 8 on
 SLEW_LEAD = 7          # a slew or bound acked at a is pending for ticks at a + 7 on
+SLEW_FALL = 15        # tod_slewing falls at C + 15 + n for a slew taken at C
 ENABLE_FIRST = 12      # an output enabled at ack a is examined from index a + 12
 DECIDE_GAP = 6         # after a decision at m the next target is examined from m + 6
 
@@ -116,6 +117,8 @@ class TodModel:
         self.outputs = [Output() for _ in range(self.n_out)]
         self.slewing_busy = False
         self.shift_hw_log = [(0, 0)]
+        self.slewing_until = -1        # last cycle of a taken slew
+        self.slew_requests = []        # cycles from which a request is pending
         visible = []
         stepped_index = set()
 
@@ -157,6 +160,8 @@ class TodModel:
             row["grid"] = self.grid_out
             row["tag"] = self.tag_out
             row["interval"] = self.iv_out
+            row["slewing"] = int(n <= self.slewing_until or
+                                 any(start <= n for start in self.slew_requests))
             row["pulse"] = [0] * self.n_out
             row["fine"] = [0] * self.n_out
             out.append(row)
@@ -223,6 +228,7 @@ class TodModel:
             slew = None
             if self.slew_host is not None and self.slew_host[3] <= lead:
                 slew = self.slew_host[:3]
+                self.slew_requests = [start for start in self.slew_requests if start > lead]
                 self.slew_host = None
                 if self.slew_loop is not None and self.slew_loop[3] <= lead:
                     self.slew_loop = None
@@ -230,6 +236,9 @@ class TodModel:
             elif self.slew_loop is not None and self.slew_loop[3] <= lead:
                 slew = self.slew_loop[:3]
                 self.slew_loop = None
+                self.slew_requests = [start for start in self.slew_requests if start > lead]
+            if slew is not None:
+                self.slewing_until = n + SLEW_FALL + slew[0] - 1
             busy = (self.slew_state is not None or self.slewing_busy or
                     (self.slew_host is not None and self.slew_host[3] <= lead) or
                     (self.slew_loop is not None and self.slew_loop[3] <= lead) or slew is not None)
@@ -284,12 +293,14 @@ class TodModel:
             self.counts["config_error"].append(n)
         else:
             self.slew_host = (count, rem, neg, n + 1)
+            self.slew_requests.append(n + 1)
 
     def ev_loop_slew(self, n, count, rem, neg):
         if rem >= self.bound:
             self.counts["config_error"].append(n)
         else:
             self.slew_loop = (count, rem, neg, n + 1)
+            self.slew_requests.append(n + 1)
 
     def _step_check(self, step):
         if step["loop"]:

@@ -1,0 +1,237 @@
+Time of day (skd_tod)
+=====================
+
+``skd_tod`` keeps the time of day T of the block. It counts the coarse
+cycles, adds an increment to T in every cycle, lays the epoch grid over T,
+applies steps and slews, keeps the last 128 values of T for the stamp stage
+and drives the pulse outputs. Every other unit takes its time from here.
+
+We write cycle n for the cycle in which ``coarse_count`` is n, so cycle 0 is
+the first cycle after reset. A time ``{sec, ns, frac}`` is read as the fine
+count (sec x 10^9 + ns) x 2^16 + frac (fine units of 2^-16 ns), and every
+compare, sum and difference of times below is taken on that count. P is the
+coarse period, 25/12 ns, and P_f = 136533.
+
+Counter
+-------
+
+Inside the unit T is carried to 2^-48 ns with a mod-12 digit below it, so T is
+exact in units of u = 2^-48/12 ns, and P = 25 x 2^48 u. The port value of T is
+its fine count rounded down. After reset T(0) = 0 and
+
+  T(n+1) = T(n) + INC(n) + J(n+1)
+
+where J(n) is a step that shows first in cycle n, as described under Steps
+(zero in most cycles).
+The increment is
+
+  INC(n) = P (1 + r 2^-48) + s(n) u
+
+with r the signed 32-bit rate in force and s(n) the slew term (zero, +b, -b,
+or the signed slew remainder). INC is always above 2 ns and below 4 ns. Rate,
+bound and slews are only changed at ticks (see Changes at a tick).
+
+=================== ==========================================================
+port                value in cycle n
+=================== ==========================================================
+``coarse_count``    n mod 2^32
+``tod_time``        T(n), truncated to 2^-16 ns, seconds modulo 2^48
+``hist_rd_data``    ``tod_time`` of cycle C, one cycle after ``hist_rd_en``
+                    with ``hist_rd_addr`` = C mod 128, for n - C from 1 to 120
+=================== ==========================================================
+
+Time never goes backward: ``tod_time`` rises in every cycle after reset.
+
+Epoch grid
+----------
+
+The reference interval I is programmed in microseconds. It must lie in 10 to
+1,000,000 and divide 10^6 (it is then 2^a 5^b with a and b up to 6). Other
+values are refused with ``config_error`` and the old request is kept. The
+interval after reset is 10 us, because a new interval only takes effect at a
+tick on a whole second and with 1 s the first such tick would come one second
+after reset.
+
+Grid times are whole seconds of T plus multiples of I. After reset the
+current grid time is 0 with epoch index 0 and the next grid time is I.
+
+- ``epoch_tick`` is high in the first cycle n with ``tod_time`` at or past
+  the next grid time G. From that cycle ``grid_time`` is G, and the next grid
+  time becomes G + I.
+- The epoch index of a grid time is its offset into its second divided by I.
+  ``epoch_tag`` is (seconds x E + index) mod 256, with E = 10^6 / I the
+  number of epochs a second, so it is the low byte of the epoch number.
+- ``interval_us`` is the interval in force. A valid interval whose write was
+  acknowledged in cycle a is pending from a tick in cycle a + 8 on. It takes
+  effect at the first tick whose grid time is a whole second (index 0).
+  ``interval_changed`` pulses with that tick, ``interval_us``, E and the tag
+  change with it, and the next grid time becomes that second plus the new I.
+- A tick can come at most once in three cycles, which a step can reach but
+  normal counting never does.
+
+Changes at a tick
+-----------------
+
+A tick in cycle C "takes" the increment settings unless an earlier tick took
+them less than 20 cycles before (possible only after a step remainder). A
+taking tick samples, as of cycle C - 6:
+
+- the rate: ``loop_rate`` if ``loop_rate_enable`` is high in cycle C - 6,
+  otherwise the RATE register as written by a write acknowledged in cycle
+  C - 6 or earlier. RATE_ACTIVE shows the rate taken.
+- a pending slew (requested with its acknowledge or ``loop_slew_valid`` in
+  cycle C - 7 or earlier). The host's slew wins over the loop's, and the loop's
+  is then dropped with ``config_error``.
+- a pending bound, if no slew is pending, starting or running.
+
+The new rate, bound and slew act on INC(n) from n = C + 31 on. A tick that
+does not take leaves everything pending for the next one.
+
+Slews
+-----
+
+A slew removes a signed offset at the bound b per cycle. The caller splits it
+into a count n of whole cycles at b and a remainder m below b (in u), with a
+sign. A slew taken at tick C has s = +b or -b in INC(C+31) to INC(C+30+n),
+then s = +m or -m in INC(C+31+n), and zero after that. A slew that is taken
+while another runs replaces it.
+
+- b is programmed in u (SLEW_BOUND) and must not exceed 2^-12 P =
+  1,717,986,918,400 u (about 0.51 ps), or the write is refused with
+  ``config_error``. The bound after reset is 0.
+- A request whose remainder is not below the bound in force is refused with
+  ``config_error``.
+- ``tod_slewing`` is high from the cycle after a request is accepted until
+  cycle C + 14 + n of the tick C that took it, inclusive.
+
+With b at its cap the per-cycle change of INC is below 0.51 ps, and INC stays
+above 2 ns, so time keeps advancing through any slew.
+
+Steps
+-----
+
+Steps are forward only and are applied at a tick. A step has three parts:
+whole seconds S, whole intervals Q and a remainder R below I (ns and
+2^-16 ns). The host gives all three; the loop gives R alone
+(``loop_step_amount`` in the 94-bit time format, whose seconds must be zero).
+
+A request is refused with ``step_refused`` when S is negative (the seconds
+field is signed), Q is not below E, R is not below I, or the loop's seconds are
+not zero. A valid request applies at the first tick C at or after cycle
+a + 35, where a is the cycle of its acknowledge or of ``loop_step_valid``. A
+later request of either source restarts that wait for both. A tick that
+changes the interval applies no step. When the host's and the loop's step are
+both pending at the tick, the host's applies and the loop's is refused with
+``step_refused``. ``step_done`` pulses in cycle C.
+
+For a step applied at tick C:
+
+- T(C+7) and every later T include S + Q x I + R (the J term above).
+- ``grid_time``, the next grid time, the epoch index (plus Q, carrying into
+  the seconds) and ``epoch_tag`` move by S + Q x I from cycle C+7 on, and so do
+  all pulse targets. The whole seconds and intervals therefore move nothing
+  against the grid.
+- R moves T against the grid and the targets. It can cross at most one grid
+  time, which then raises a tick in cycle C+7.
+
+Pulse outputs
+-------------
+
+Each output has a period (ns, dividing 10^9 and at least 1,000), a phase
+(ns below 10^9, and a 2^-16 ns fraction), a width W in cycles (1 to 65,535)
+and an enable. Invalid values are refused with ``config_error``. Period and
+phase are used when the output is enabled and at each later target.
+
+Writing ENABLE with bit 0 set in a write acknowledged in cycle a starts the
+output. Its first target is the next whole second after ``tod_time`` of cycle
+a - 1, plus the phase. Each later target is the previous one plus the period,
+and steps move targets as described above. For a target t let
+
+  E(n) = 512 (t - T(n)) + P_f
+
+(t and T in fine units). E(n) < 0 means that T(n) has passed t + P/512. A
+target is examined in the pair of cycles (n, n+1), first from n = a + 12 and
+after each decision at n = m from n = m + 6:
+
+- if E(n) < 0, the target is skipped;
+- else if E(n+1) < 0 and the increment from n to n+1 carries a step
+  remainder, the target is skipped;
+- else if E(n+1) < 0, a pulse is issued in cycle n with code
+  min(255, floor(E(n) / 273066)), which is round((t - T(n)) x 256 / P_f);
+- otherwise the next pair is examined.
+
+A skipped or issued target is replaced by the next one. Each skip adds one to
+the output's SKIPPED count and to SKIP_TOTAL and pulses ``pulse_skipped``.
+An issued pulse holds ``pps_pulse`` high in cycles n to n + W - 1, and
+``pps_fine`` holds the code from cycle n until the next pulse (0 after reset).
+A pulse that comes while one is still high restarts the width.
+
+The code reaches 256 only when T advances by more than P in the issue cycle,
+which a positive rate or a forward slew can do. It is clamped to 255, so such
+a pulse leaves at most about 0.5 ps early instead of a whole period late.
+After a remainder step an output skips one target every six cycles until it
+has caught up. It resumes at the first target after the new time provided
+that the catch-up ends before that target, which holds while the period
+exceeds 6 x P times the number of skipped targets.
+
+Snapshot
+--------
+
+Writing CONTROL with bit 0 set latches ``tod_time`` and ``coarse_count`` of
+the cycle before the acknowledge into the SNAP registers, which are then read
+in pieces.
+
+Microprogram window
+-------------------
+
+The unit answers load/store words 0x000 to 0x03F. A read returns its word in
+``s_ls_rdata`` two cycles after ``s_ls_rd``, and zero in every other cycle.
+Writes are ignored.
+
+====== ========================================================================
+word   content (64 bits, zero-extended)
+====== ========================================================================
+0x000  interval in force, us
+0x001  interval in force, fine units (I x 1000 x 2^16)
+0x002  epochs a second E
+0x003  epoch number of ``grid_time`` (seconds x E + index), valid from 40
+       cycles after the tick or step that set it
+0x004  seconds of ``grid_time``
+0x005  nanoseconds of ``grid_time``
+0x006  bit 0 ``tod_slewing``, bits 63:32 whole bound cycles left
+0x007  slew bound in force, u
+0x008  rate in force, sign-extended
+others zero
+====== ========================================================================
+
+Host registers
+--------------
+
+The register window is specified in the TOD register section. A request is
+acknowledged two cycles after ``s_reg_req``, and a write takes effect at the
+edge that starts the acknowledge cycle. A request in reset or in the first
+cycle after reset is not taken and gets no acknowledge. Unmapped offsets
+answer with ``s_reg_err``.
+
+Reset
+-----
+
+Reset returns every register to its reset value. In cycle 0 ``tod_time`` and
+``coarse_count`` are zero, the interval is 10 us, rate and bound are zero, no
+step or slew is pending and every output is disabled.
+
+Latency summary
+---------------
+
+=================================================== ================
+event                                               cycle
+=================================================== ================
+rate, bound, slew taken at tick C (sampled)         C - 6
+new rate, bound, slew act on INC(n)                 n >= C + 31
+step applied at tick C visible in ``tod_time``      C + 7
+step request to first possible tick                 a + 35
+interval request pending for ticks from             a + 8
+pulse output first examined after enable            a + 12
+=================================================== ================
+
+a is the acknowledge cycle of the host write, or the cycle of the loop strobe.
