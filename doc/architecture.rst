@@ -172,3 +172,36 @@ skd_avar    0x300 to 0x7FF
 Interrupt events
   Each unit drives one-cycle event pulses into ``irq_events``, whose bit
   numbers are the interrupt status bits in ``skd_defines.vh``.
+
+Departures from the plan
+------------------------
+
+The design follows the architecture plan except where a later finding or a
+rule of the project required otherwise. Each departure is listed with its
+reason.
+
+- Oscillator B's channel is armed continuously, not once per epoch, and its
+  epoch edge is chosen at routing. An edge window per epoch would drop the
+  loopback returns on B's channel and starve the phase unit while B's channel
+  calibrates (design review R7).
+- A reset returns every channel to the linear table with the UNCAL flag. The
+  plan kept the old table active across a reset, but RAM contents are not
+  trusted after reset and the bank and calibrated bits are reset flops. A host
+  that wants to keep a calibration across a reset reads the table out and
+  loads and swaps it back.
+- A time step carries whole seconds, whole intervals and a remainder below
+  the interval, so that a time of day that is a whole number of intervals off
+  UTC can be corrected (second review S2).
+- The acquisition window ends a programmed margin before the program start,
+  so that a pulse just before the start is still seen (second review S4).
+- The rounded fine code of a pulse output is clamped to 255, because a forward
+  slew or a positive rate can advance the time by more than one period in a
+  cycle (second review S5).
+- The reorder buffer holds the hold span plus the largest merge backlog
+  (second review S3).
+- The A-B phase uses a modulo-48 count kept beside the coarse count (second
+  review S1), and Allan pairs need all three series valid at all three sample
+  times (second review S6).
+- The servo's error is the measured ToD-GNSS offset of the epoch, which by
+  definition equals the ensemble's offset from GNSS plus the steering already
+  applied. This saves recomputing the ensemble time in the program.
