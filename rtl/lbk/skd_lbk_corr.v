@@ -46,9 +46,7 @@ module skd_lbk_corr #(
 );
 
   localparam TIME_W = `SKD_TIME_W;
-  localparam SEL_W = $clog2(N_CH);
-  localparam integer CH_COUNT_INDEX = N_CH;
-  localparam [`SKD_CH_W-1:0] CH_COUNT = CH_COUNT_INDEX[`SKD_CH_W-1:0];
+  localparam CH_W = `SKD_CH_W;
   localparam LAT_W = `SKD_LAT_W;
   localparam NS_W = `SKD_NS_W;
   localparam SEC_W = `SKD_SEC_W;
@@ -78,16 +76,23 @@ module skd_lbk_corr #(
   };
 
   // STAGE 1: LATENCY LOOKUP
-  reg  [TIME_W-1:0] time1_reg;
-  reg  [ LAT_W-1:0] lat1_reg;
-  reg               range1_reg;
-  wire [ LAT_W-1:0] lat_lookup;
-  wire              range_lookup;
-  wire              channel_ok;
+  reg     [TIME_W-1:0] time1_reg;
+  reg     [ LAT_W-1:0] lat1_reg;
+  reg                  range1_reg;
+  reg     [ LAT_W-1:0] lat_lookup;
+  reg                  range_lookup;
+  integer              lookup;
 
-  assign channel_ok   = s_fine_channel < CH_COUNT;
-  assign lat_lookup   = channel_ok ? lat_use_flat[s_fine_channel*LAT_W+:LAT_W] : {LAT_W{1'b0}};
-  assign range_lookup = channel_ok ? lat_range_flat[s_fine_channel[SEL_W-1:0]] : 1'b0;
+  // An AND-OR select, so that a channel number of N_CH or more reads zero.
+  always @* begin
+    lat_lookup   = {LAT_W{1'b0}};
+    range_lookup = 1'b0;
+    for (lookup = 0; lookup < N_CH; lookup = lookup + 1) begin
+      lat_lookup = lat_lookup |
+          (lat_use_flat[lookup*LAT_W+:LAT_W] & {LAT_W{s_fine_channel == lookup[CH_W-1:0]}});
+      range_lookup = range_lookup | (lat_range_flat[lookup] && s_fine_channel == lookup[CH_W-1:0]);
+    end
+  end
 
   always @(posedge clk) begin
     time1_reg  <= s_fine_time;

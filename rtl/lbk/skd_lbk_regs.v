@@ -56,7 +56,6 @@ module skd_lbk_regs #(
   localparam [`SKD_CH_W-1:0] CH_COUNT = CH_COUNT_INDEX[`SKD_CH_W-1:0];
   localparam DATA_W = `SKD_REG_DATA_W;
   localparam LAT_W = `SKD_LAT_W;
-  localparam CH_W = `SKD_CH_W;
   localparam [19:0] GATE_HALF_MAX = 20'd273066;  // total gate of four coarse periods
   localparam [DATA_W-1:0] COUNT_MAX = {DATA_W{1'b1}};
 
@@ -271,11 +270,11 @@ module skd_lbk_regs #(
   end
 
   // READ DATA
-  reg  [DATA_W-1:0] global_data;
-  reg  [DATA_W-1:0] read_data;
-  wire [  CH_W-1:0] channel_index;
-
-  assign channel_index = channel_ok ? index : {CH_W{1'b0}};
+  reg     [DATA_W-1:0] global_data;
+  reg     [DATA_W-1:0] channel_data;
+  reg     [DATA_W-1:0] selected;
+  reg     [DATA_W-1:0] read_data;
+  integer              select;
 
   always @* begin
     case (index)
@@ -291,24 +290,25 @@ module skd_lbk_regs #(
       REG_SKIPPED:    global_data = skipped_reg;
       default:        global_data = {DATA_W{1'b0}};
     endcase
-    case (block)
-      BLOCK_GLOBAL: read_data = global_data;
-      BLOCK_PATH:
-      read_data = {{(DATA_W - LAT_W) {1'b0}}, path_shadow_reg[channel_index[SEL_W-1:0]]};
-      BLOCK_START: read_data = start_shadow_reg[channel_index[SEL_W-1:0]];
-      BLOCK_LENGTH: read_data = length_shadow_reg[channel_index[SEL_W-1:0]];
-      BLOCK_INIT: read_data = {{(DATA_W - LAT_W) {1'b0}}, init_reg[channel_index[SEL_W-1:0]]};
-      BLOCK_ESTIMATE: read_data = estimate_flat[channel_index*DATA_W+:DATA_W];
-      BLOCK_DRIFT: read_data = drift_flat[channel_index*DATA_W+:DATA_W];
-      BLOCK_LAT_USE: begin
-        read_data = {
-          lat_range_flat[channel_index[SEL_W-1:0]],
-          {(DATA_W - 1 - LAT_W) {1'b0}},
-          lat_use_flat[channel_index*LAT_W+:LAT_W]
-        };
-      end
-      default: read_data = {DATA_W{1'b0}};
-    endcase
+    channel_data = {DATA_W{1'b0}};
+    for (select = 0; select < N_CH; select = select + 1) begin
+      case (block)
+        BLOCK_PATH: selected = {{(DATA_W - LAT_W) {1'b0}}, path_shadow_reg[select]};
+        BLOCK_START: selected = start_shadow_reg[select];
+        BLOCK_LENGTH: selected = length_shadow_reg[select];
+        BLOCK_INIT: selected = {{(DATA_W - LAT_W) {1'b0}}, init_reg[select]};
+        BLOCK_ESTIMATE: selected = estimate_flat[select*DATA_W+:DATA_W];
+        BLOCK_DRIFT: selected = drift_flat[select*DATA_W+:DATA_W];
+        BLOCK_LAT_USE: begin
+          selected = {
+            lat_range_flat[select], {(DATA_W - 1 - LAT_W) {1'b0}}, lat_use_flat[select*LAT_W+:LAT_W]
+          };
+        end
+        default: selected = {DATA_W{1'b0}};
+      endcase
+      channel_data = channel_data | (selected & {DATA_W{index == select[4:0]}});
+    end
+    read_data = (block == BLOCK_GLOBAL) ? global_data : channel_data;
   end
 
   // ACKNOWLEDGE

@@ -66,7 +66,6 @@ module skd_lbk_sched #(
 );
 
   localparam CH_W = `SKD_CH_W;
-  localparam SEL_W = $clog2(N_CH);
   localparam LAT_W = `SKD_LAT_W;
   localparam CODE_W = `SKD_CODE_W;
   localparam FINE_W = `SKD_FINE_W;
@@ -326,15 +325,39 @@ module skd_lbk_sched #(
     end
   end
 
+  // CANDIDATE SETTINGS
+  reg     [CODE_W-1:0] candidate_count;
+  reg     [ LAT_W-1:0] candidate_path;
+  reg     [WORD_W-1:0] candidate_start;
+  reg     [WORD_W-1:0] candidate_length;
+  integer              select;
+
+  always @* begin
+    candidate_count  = {CODE_W{1'b0}};
+    candidate_path   = {LAT_W{1'b0}};
+    candidate_start  = {WORD_W{1'b0}};
+    candidate_length = {WORD_W{1'b0}};
+    for (select = 0; select < N_CH; select = select + 1) begin
+      candidate_count = candidate_count |
+          (inject_count_reg[select] & {CODE_W{candidate_onehot_reg[select]}});
+      candidate_path = candidate_path |
+          (path_flat[select*LAT_W+:LAT_W] & {LAT_W{candidate_onehot_reg[select]}});
+      candidate_start = candidate_start |
+          (window_start_flat[select*WORD_W+:WORD_W] & {WORD_W{candidate_onehot_reg[select]}});
+      candidate_length = candidate_length |
+          (window_length_flat[select*WORD_W+:WORD_W] & {WORD_W{candidate_onehot_reg[select]}});
+    end
+  end
+
   // SLOT ARITHMETIC
   always @(posedge clk) begin
     if (state_reg == ST_PREP) begin
       case (prep_step_reg)
         3'd0: begin
-          code_reg   <= bit_reverse(inject_count_reg[candidate_reg[SEL_W-1:0]]);
-          path_reg   <= path_flat[candidate_reg*LAT_W+:LAT_W];
-          start_reg  <= window_start_flat[candidate_reg*WORD_W+:WORD_W];
-          length_reg <= window_length_flat[candidate_reg*WORD_W+:WORD_W];
+          code_reg   <= bit_reverse(candidate_count);
+          path_reg   <= candidate_path;
+          start_reg  <= candidate_start;
+          length_reg <= candidate_length;
         end
         3'd1: begin
           product_reg <= code_reg * PERIOD_FINE;
@@ -403,7 +426,11 @@ module skd_lbk_sched #(
       if (fire) begin
         open <= 1'b1;
         open_channel <= candidate_reg;
-        inject_count_reg[candidate_reg[SEL_W-1:0]] <= inject_count_reg[candidate_reg[SEL_W-1:0]] + 1'b1;
+        for (count_index = 0; count_index < N_CH; count_index = count_index + 1) begin
+          if (candidate_onehot_reg[count_index]) begin
+            inject_count_reg[count_index] <= inject_count_reg[count_index] + 1'b1;
+          end
+        end
       end else if (decision) begin
         open <= 1'b0;
       end

@@ -200,14 +200,27 @@ module skd_lbk_track #(
     end
   end
 
+  reg     [WORD_W-1:0] pick_estimate;
+  reg     [WORD_W-1:0] pick_drift;
+  integer              select;
+
+  always @* begin
+    pick_estimate = {WORD_W{1'b0}};
+    pick_drift    = {WORD_W{1'b0}};
+    for (select = 0; select < N_CH; select = select + 1) begin
+      pick_estimate = pick_estimate | (estimate_reg[select] & {WORD_W{pick_channel == select[CH_W-1:0]}});
+      pick_drift = pick_drift | (drift_reg[select] & {WORD_W{pick_channel == select[CH_W-1:0]}});
+    end
+  end
+
   // DATAPATH
   // One add or one shift per step. The shifts take their own step, because a
   // barrel shift behind a 34-bit add would not close at the clock.
   always @(posedge clk) begin
     if (pick) begin
       measure_reg      <= sample_value_reg;
-      old_estimate_reg <= estimate_reg[pick_channel[SEL_W-1:0]];
-      old_drift_reg    <= drift_reg[pick_channel[SEL_W-1:0]];
+      old_estimate_reg <= pick_estimate;
+      old_drift_reg    <= pick_drift;
       alpha_shift_reg  <= gain_alpha_shift;
       beta_shift_reg   <= gain_beta_shift;
     end

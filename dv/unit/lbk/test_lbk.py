@@ -68,12 +68,14 @@ class Bench:
         self.drop_returns = False
         self.interpolator = None
         self.decide_delay = 70
+        self.fabricate = None  # (coarse offset from the pulse, fine) of a made-up SAMPLE
         self.open_pulse = None
         self.tagged = []
         self.pulses = []
         self.decided = []
         self.faults = 0
         self.corr_seen = 0
+        self.pulse_path = {}
         self.live_cycles = {}
         self.tick_cycles = []
         self.bedge_records = []
@@ -236,6 +238,7 @@ class Bench:
         channel = expected["lbk_sel"].bit_length() - 1
         code = expected["lbk_fine"]
         self.pulses.append((c, channel, code))
+        self.pulse_path[c] = self.path_true[channel]
         self.open_pulse = (c, channel)
         self.tagged = []
         if not self.drop_returns:
@@ -247,7 +250,11 @@ class Bench:
     def reorder_stand_in(self, c):
         if self.open_pulse is None or c != getattr(self, "decisions_due", -1):
             return
-        if len(self.tagged) == 1:
+        if self.fabricate is not None:
+            delta, fine = self.fabricate
+            decision = {"s_decision_kind": lm.SAMPLE, "s_decision_coarse": (self.open_pulse[0] + delta) & 0xFFFFFFFF,
+                        "s_decision_fine": fine, "s_decision_time": 0}
+        elif len(self.tagged) == 1:
             record = self.tagged[0]
             decision = {"s_decision_kind": lm.SAMPLE, "s_decision_coarse": record["coarse"],
                         "s_decision_fine": record["fine"], "s_decision_time": record["time"]}
@@ -346,7 +353,7 @@ async def registers(dut):
     assert bench.reg_results[-1] == (6, 0)
 
 
-def check_schedule(bench, channels, guard, windows):
+def check_schedule(bench, channels, guard, windows, b_skip=()):
     """Checks of the slot rules on the pulses seen, apart from the model."""
     ticks = bench.tick_cycles
     for index, (cycle, channel, code) in enumerate(bench.pulses):
@@ -360,13 +367,15 @@ def check_schedule(bench, channels, guard, windows):
                 f"pulse at {cycle} while the injection of {previous} was open"
         start, length = windows.get(channel, (0, 0))
         assert not start <= cycle - epoch_start < start + length, f"pulse at {cycle} in the live window"
-        if channel == bench.ch_b:
+        if channel == bench.ch_b and any(low <= cycle < high for low, high in b_skip):
+            pass
+        elif channel == bench.ch_b:
             record_cycle, coarse_b, fine_b = max(r for r in bench.bedge_records if r[0] < cycle)
             edge = bench.tod_true(coarse_b) - fine_b
-            arrival = (bench.tod_true(cycle) + code * P_EXACT / 256 + bench.path_true[channel]
+            arrival = (bench.tod_true(cycle) + code * P_EXACT / 256 + bench.pulse_path[cycle]
                        + bench.lat_true[channel])
             phase = ((arrival - edge) % (48 * P_EXACT)) / P_EXACT
-            assert 22.5 <= phase <= 25.5, f"B return {phase:.2f} periods after an edge"
+            assert 22.5 <= phase <= 25.5, f"B return of {cycle} {phase:.2f} periods after an edge"
         else:
             near = [r for r in bench.live_cycles.get(channel, []) if cycle - 1 - guard <= r <= cycle - 2]
             assert not near, f"pulse at {cycle} within the guard of live records {near}"
@@ -396,7 +405,15 @@ async def schedule_and_tracking(dut):
     bench.write(lm.GUARD, 40)
     bench.write(lm.GATE_HALF, 60000)
     await bench.settle()
+    bench.decide_delay = 150
+    changes = []
     for epoch in range(24):
+        if epoch in (8, 16):
+            # longer paths for B, so that its slot arithmetic wraps and reduces
+            path_b = (30 if epoch == 8 else 100) * lm.P_F
+            bench.write(lm.PATH + 4 * bench.ch_b, path_b)
+            bench.path_true[bench.ch_b] = path_b
+            changes.append(bench.cycle)
         tick = bench.tick_phase + bench.tick_period * ((bench.cycle - bench.tick_phase) // 1400 + 1)
         # live records of channel 0 leave just before its first possible slot,
         # and once more while it waits, so the guard moves the slot twice
@@ -414,7 +431,8 @@ async def schedule_and_tracking(dut):
         codes = by_channel[ch]
         assert codes[:8] == [lm.bitrev8(i) for i in range(8)], f"channel {ch} dither {codes[:8]}"
     assert len(by_channel[1]) < len(by_channel[0])
-    check_schedule(bench, channels, guard=40, windows={1: (10, 300)})
+    check_schedule(bench, channels, guard=40, windows={1: (10, 300)},
+                   b_skip=[(c, c + 2 * 1400) for c in changes])
     kinds = [kind for _, _, kind, _ in bench.decided]
     assert kinds.count(lm.SAMPLE) >= 70, kinds
     for ch in channels:
@@ -517,3 +535,83 @@ async def tracking_target_ka2(dut):
 async def tracking_target_ka3(dut):
     """Residual latency error at ka 3, kb 7 against the 4 ps target."""
     await tracking_run(dut, 3, 7, 22)
+
+
+@cocotb.test()
+async def tracker_load_race(dut):
+    """Host loads that meet a tracker step of the same channel, and its write."""
+    bench = await start(dut, seed=16)
+    setup_loop(bench, [1], 160)
+    bench.bedge_delay = None
+    bench.decide_delay = 40
+    await bench.settle()
+    for delay in range(48):
+        count = len(bench.decided)
+        while len(bench.decided) == count:
+            await bench.run(1)
+        decision_cycle = bench.decided[-1][0]
+        await bench.run(decision_cycle + delay - bench.cycle)
+        # odd delays load another channel, which only delays the step's write
+        channel = 1 if delay % 2 == 0 else 0
+        bench.write(lm.INIT + 4 * channel, int(bench.lat_true[1]) + 50 * delay)
+        bench.read(lm.ESTIMATE + 4)
+        bench.read(lm.DRIFT + 4)
+        await bench.settle()
+    assert len(bench.decided) >= 48
+
+
+@cocotb.test()
+async def tracker_saturation(dut):
+    """Made-up samples far from the estimate drive the drift into saturation both ways."""
+    bench = await start(dut, seed=17, watchdog=100000)
+    setup_loop(bench, [0], 120)
+    bench.bedge_delay = None
+    bench.decide_delay = 45
+    bench.write(lm.GAIN, 15 | (15 << 8))
+    await bench.settle()
+    bench.fabricate = (500, 0)
+    await bench.run(120 * 45)
+    bench.read(lm.DRIFT)
+    bench.read(lm.LAT_USE)
+    await bench.settle()
+    assert bench.reg_results[-2][0] == 0x7FFFFFFF, "drift did not reach the positive limit"
+    assert bench.reg_results[-1][0] >> 31, "range flag clear with the estimate past the span"
+    bench.write(lm.PATH, (1 << 24) - 1)
+    bench.fabricate = (0, lm.P_F)
+    await bench.run(120 * 300)
+    bench.read(lm.DRIFT)
+    await bench.settle()
+    assert bench.reg_results[-1][0] == 0x80000000, "drift did not reach the negative limit"
+    # a record 600 periods after its pulse cannot be a return, so the step coasts
+    bench.fabricate = (600, 0)
+    await bench.run(120 * 4)
+    bench.read(lm.SAMPLES)
+    await bench.settle()
+    assert bench.reg_results[-1][0] >= 340
+
+
+@cocotb.test()
+async def gate_second_boundary(dut):
+    """Gate edges that fall on the other side of a second boundary from the pulse."""
+    bench = await start(dut, seed=18)
+    setup_loop(bench, [0], 200, path=0)
+    bench.bedge_delay = None
+    bench.decide_delay = 40
+    bench.write(lm.GATE_HALF, 2 * lm.P_F)
+    bench.write(lm.GUARD, 0)
+    await bench.settle()
+    await bench.run(bench.tick_phase + 200 - bench.cycle)
+    for offset_ns in (-4, -3, -2, -1, 0, 1, 2, 3):
+        # pulses come 8 cycles after a tick here, so the time base is moved
+        # to put the next one offset_ns from a whole second
+        count = len(bench.decided)
+        while len(bench.decided) == count:
+            await bench.run(1)
+        tick = bench.tick_phase + 200 * ((bench.cycle - bench.tick_phase) // 200 + 1)
+        second = (7 + len(bench.decided)) * lm.NS_PER_SEC * lm.FRAC_ONE
+        bench.time_base = second + offset_ns * lm.FRAC_ONE - round((tick + 8) * P_EXACT)
+        await bench.run(tick + 60 - bench.cycle)
+        assert bench.pulses[-1][0] == tick + 8
+    await bench.run(200)
+    kinds = [kind for _, _, kind, _ in bench.decided[-8:]]
+    assert kinds == [lm.SAMPLE] * 8, kinds
