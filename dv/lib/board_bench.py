@@ -3,7 +3,7 @@ import heapq
 import itertools
 
 import cocotb
-from cocotb.triggers import Edge, Event, FallingEdge, First, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, First, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from board import dac_frame_code, delay_line_time
@@ -30,7 +30,7 @@ class SignalHistory:
 
     async def _run(self):
         while True:
-            await Edge(self.signal)
+            await self.signal.value_change
             cycle = self.cycles.now()
             value = int(self.signal.value)
             if self.at[-1] == cycle:
@@ -262,7 +262,7 @@ class PulseMonitor:
         dut = self.dut
         previous = 0
         while True:
-            await Edge(dut.pps_pulse)
+            await dut.pps_pulse.value_change
             cycle = self.cycles.now()
             value = int(dut.pps_pulse.value)
             codes = int(dut.pps_fine.value)

@@ -95,13 +95,21 @@ class TimeOfDay:
     # PULSE OUTPUTS
     def pulse(self, target_fine, first_cycle):
         """Cycle and code of the pulse for a target: the cycle n with
-        T(n) <= target + P/512 < T(n+1), code round((target - T(n)) 256 / P_f)."""
-        n = self.tick_cycles([target_fine - 136533 // 512], start=first_cycle)[0]
-        while True:
-            now = 512 * (target_fine - self.fine(n)) + 136533
-            after = 512 * (target_fine - self.fine(n + 1)) + 136533
-            if now >= 0 and after < 0:
-                return n, min(255, now // 273066)
-            if now < 0:
-                return None
-            n += 1
+        T(n) <= target + P/512 < T(n+1), code round((target - T(n)) 256 / P_f),
+        or None when T has passed the target by the first examined cycle."""
+        def passed(cycle):
+            return 512 * (target_fine - self.fine(cycle)) + 136533 < 0
+
+        if passed(first_cycle):
+            return None
+        low, high = first_cycle, first_cycle + 1
+        while not passed(high):
+            low, high = high, high + 2 * (high - first_cycle)
+        while high - low > 1:
+            middle = (low + high) // 2
+            if passed(middle):
+                high = middle
+            else:
+                low = middle
+        code = (512 * (target_fine - self.fine(low)) + 136533) // 273066
+        return low, min(255, code)

@@ -1,0 +1,74 @@
+from board import FrontEnd, Interpolator, OscillatorA, OscillatorB
+from board_bench import SignalHistory, TdcDriver
+from dnl import linear_table
+from records import RecordModel
+from stream import StreamMonitor
+from timebase import P_PS
+from tod import TimeOfDay
+from top_bench import CSR, LBK
+
+
+class StampBench:
+    """Board and scoreboard around the timestamp path of the top: an ideal
+    oscillator A, B with its own offset, one interpolator and front end per
+    channel, and the record model with the linear tables of a fresh reset."""
+
+    def __init__(self, bench, seed=1, latencies_ps=None, jitter_ps=0.0, b_offset=3.7e-7,
+                 ready=1.0, spread=0.5):
+        self.bench = bench
+        dut = bench.dut
+        n_ch = bench.n_ch
+        self.clock = OscillatorA(seed=seed)
+        self.oscillator_b = OscillatorB(offset=b_offset, seed=seed + 1, start_ps=37_000.0)
+        self.interpolators = [Interpolator(seed=seed * 100 + ch, spread=spread) for ch in range(n_ch)]
+        latencies_ps = latencies_ps or [0.0] * n_ch
+        self.frontends = [FrontEnd(latencies_ps[ch], jitter_ps=jitter_ps, seed=seed * 200 + ch)
+                          for ch in range(n_ch)]
+        self.latency_fine = [int(round(value * 65.536)) for value in latencies_ps]
+        self.cal_select = SignalHistory(dut, "fe_cal_sel", bench.cycles)
+        self.driver = TdcDriver(dut, bench.cycles, self.clock, self.interpolators,
+                                self.frontends, bench.n_in, self.oscillator_b, self.cal_select)
+        self.tod = TimeOfDay()
+        self.model = RecordModel(self.tod, [linear_table()] * n_ch, self.latency_fine,
+                                 [True] * n_ch)
+        self.stream = StreamMonitor(dut, bench.cycles, ready, bench.rng)
+
+    async def start(self):
+        await self.bench.reset()
+        self.cal_select.start()
+        for ch, latency in enumerate(self.latency_fine):
+            if latency:
+                await self.bench.write(LBK + 0x200 + 4 * ch, latency)
+        self.driver.start()
+        self.stream.start()
+
+    def user_events(self, first_cycle, last_cycle, spacing=32, channels=None, rng=None):
+        # One event per channel every `spacing` cycles at a random phase.
+        rng = rng or self.bench.rng
+        channels = range(self.bench.n_in) if channels is None else channels
+        count = 0
+        for ch in channels:
+            cycle = first_cycle + rng.randrange(spacing)
+            while cycle < last_cycle:
+                time_ps = self.clock.edge_time(cycle) + rng.random() * P_PS
+                self.driver.pin_event(ch, time_ps)
+                cycle += spacing
+                count += 1
+        return count
+
+    def expect_driven(self, since_cycle=2):
+        # Live strobes on user channels from the first accepted cycle on.
+        for strobe in self.driver.driven:
+            if (strobe.kind == "live" and strobe.channel < self.bench.n_in
+                    and strobe.driven >= since_cycle):
+                self.model.expect(strobe)
+
+    async def stream_drops(self):
+        return await self.bench.read(CSR + 0x028)
+
+    def true_errors_ps(self):
+        # Record time against the true event time, for live events.
+        errors = []
+        for _, time, _, strobe in self.model.expected:
+            errors.append(time / 65.536 - strobe.pin_time)
+        return errors

@@ -1,0 +1,162 @@
+import cocotb
+import numpy as np
+
+from records import check_stream
+from stamp_bench import StampBench
+from timebase import P_PS
+from top_bench import CSR, TopBench
+
+IRQ_STATUS = CSR + 0x010
+STREAM_SEQ = CSR + 0x02C
+IRQ_STREAM_LOSS = 1 << 5
+IRQ_CAPTURE_DROP = 1 << 6
+
+
+def spread_latencies(bench, periods):
+    # Unequal front-end latencies within the permitted span of 16 periods.
+    return [bench.rng.uniform(0.0, periods) * P_PS for _ in range(bench.n_ch)]
+
+
+async def settle(stamp, cycles=400):
+    await stamp.bench.cycles.wait(cycles)
+    stamp.stream.ready = 1.0
+    await stamp.bench.cycles.wait(cycles)
+
+
+@cocotb.test()
+async def test_rated_load_all_channels(dut):
+    # One event per user channel every 32 cycles, with random backpressure
+    # that the stream can absorb, for three epochs.
+    bench = TopBench(dut, seed=11, watchdog=200_000)
+    stamp = StampBench(bench, seed=11, latencies_ps=spread_latencies(bench, 12), ready=0.8)
+    await stamp.start()
+    first = bench.cycles.now() + 50
+    offered = stamp.user_events(first, first + 3 * 4800)
+    await bench.cycles.fall(first + 3 * 4800 + 200)
+    await settle(stamp)
+    stamp.expect_driven()
+    drops = await stamp.stream_drops()
+    failures, summary = check_stream(stamp.model, stamp.stream.records, drops)
+    dut._log.info(f"offered {offered}, driven {len(stamp.model.expected)}, {summary}")
+    errors = np.asarray(stamp.true_errors_ps())
+    dut._log.info(f"error against true time with the linear table: "
+                  f"{errors.std():.2f} ps rms, {abs(errors).max():.2f} ps max")
+    if drops:
+        failures.append(f"{drops} records dropped at rated load")
+    if len(stamp.model.expected) != offered:
+        failures.append(f"{offered - len(stamp.model.expected)} events not driven by the board")
+    failures += stamp.stream.errors
+    assert not failures, "\n".join(failures[:20])
+
+
+@cocotb.test()
+async def test_same_and_adjacent_periods_unequal_latency(dut):
+    # Groups of events on several channels inside one coarse period and in
+    # neighbouring periods, with latencies up to 15 periods apart, so that
+    # the merge order differs from the corrected-time order.
+    bench = TopBench(dut, seed=12, watchdog=200_000)
+    stamp = StampBench(bench, seed=12, latencies_ps=spread_latencies(bench, 15), ready=0.9)
+    await stamp.start()
+    rng = bench.rng
+    cycle = bench.cycles.now() + 60
+    for _ in range(150):
+        base = stamp.clock.edge_time(cycle)
+        for ch in rng.sample(range(bench.n_in), min(bench.n_in, rng.randint(2, 6))):
+            offset = rng.choice([0.0, 0.0, -1.0, 1.0, 2.0]) * P_PS
+            stamp.driver.pin_event(ch, base + offset + rng.choice([0.05, 0.5, 0.95]) * P_PS)
+        cycle += 40
+    await bench.cycles.fall(cycle + 200)
+    await settle(stamp)
+    stamp.expect_driven()
+    failures, summary = check_stream(stamp.model, stamp.stream.records,
+                                     await stamp.stream_drops())
+    dut._log.info(f"{summary}, merged at the interpolator {len(stamp.driver.merged)}")
+    assert not failures, "\n".join(failures[:20])
+
+
+@cocotb.test()
+async def test_burst_above_rate_counted_drops(dut):
+    # Every user channel fires on every cycle for a while. Records may be
+    # lost only at the full capture FIFO, where each loss is counted.
+    bench = TopBench(dut, seed=13, watchdog=200_000)
+    stamp = StampBench(bench, seed=13)
+    await stamp.start()
+    first = bench.cycles.now() + 50
+    stamp.user_events(first, first + 300, spacing=1)
+    stamp.user_events(first + 300, first + 2000, spacing=32)
+    await bench.cycles.fall(first + 2300)
+    await settle(stamp)
+    stamp.expect_driven()
+    drops = await stamp.stream_drops()
+    failures, summary = check_stream(stamp.model, stamp.stream.records, drops,
+                                     capture_losses=None)
+    status = await bench.read(IRQ_STATUS)
+    dut._log.info(f"{summary}, irq_status {status:#x}")
+    # Without a capture drop counter in the register map, a loss is only
+    # accepted together with the capture_drop interrupt.
+    if summary["missing"] and not status & IRQ_CAPTURE_DROP:
+        failures.append("records missing without the capture_drop interrupt")
+    failures = [text for text in failures if "drops account for" not in text
+                or not status & IRQ_CAPTURE_DROP]
+    assert not failures, "\n".join(failures[:20])
+
+
+@cocotb.test()
+async def test_backpressure_overflow_loss_and_sequence(dut):
+    # tready held low for long spans fills the 68 records of the stream, so
+    # records are dropped, counted, flagged with LOSS and numbered.
+    bench = TopBench(dut, seed=14, watchdog=200_000)
+
+    def ready(cycle):
+        return 0.0 if (cycle // 1500) % 2 else 0.6
+
+    stamp = StampBench(bench, seed=14, ready=ready)
+    await stamp.start()
+    first = bench.cycles.now() + 50
+    stamp.user_events(first, first + 6000, spacing=16)
+    await bench.cycles.fall(first + 6200)
+    await settle(stamp, 600)
+    stamp.expect_driven()
+    drops = await stamp.stream_drops()
+    next_seq = await bench.read(STREAM_SEQ)
+    status = await bench.read(IRQ_STATUS)
+    failures, summary = check_stream(stamp.model, stamp.stream.records, drops)
+    dut._log.info(f"{summary}, stream_drops {drops}, stream_seq {next_seq}")
+    if drops == 0:
+        failures.append("backpressure dropped nothing, the case was not reached")
+    if next_seq != len(stamp.model.expected) % (1 << 16):
+        failures.append(f"stream_seq {next_seq}, model {len(stamp.model.expected)}")
+    if not status & IRQ_STREAM_LOSS:
+        failures.append(f"irq_status {status:#x} without stream_loss")
+    await bench.write(CSR + 0x028, 0)
+    if await stamp.stream_drops():
+        failures.append("stream_drops not cleared by a write")
+    assert not failures, "\n".join(failures[:20])
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    # Reset lands while records are in flight. After it the stream numbers
+    # from zero and every later event leaves exactly once against the
+    # restarted time.
+    bench = TopBench(dut, seed=15, watchdog=200_000)
+    stamp = StampBench(bench, seed=15, ready=0.7)
+    await stamp.start()
+    first = bench.cycles.now() + 50
+    stamp.user_events(first, first + 2000, spacing=8)
+    await bench.cycles.fall(first + 1000)
+    stamp.driver.stop()
+    stamp.stream.stop()
+    stamp.cal_select.task.cancel()
+
+    fresh = StampBench(bench, seed=16, ready=0.7)
+    await fresh.start()
+    first = bench.cycles.now() + 1
+    fresh.user_events(first, first + 2000, spacing=16)
+    await bench.cycles.fall(first + 2200)
+    await settle(fresh)
+    fresh.expect_driven()
+    failures, summary = check_stream(fresh.model, fresh.stream.records,
+                                     await fresh.stream_drops())
+    dut._log.info(f"after reset: {summary}")
+    assert not failures, "\n".join(failures[:20])
