@@ -1,0 +1,226 @@
+Timestamp capture and reorder (skd_tsc)
+=======================================
+
+``skd_tsc`` turns interpolator strobes into records, stamps them with the
+time of day of their sampling edge, takes them back after fine-time and
+latency correction, sorts them on corrected time and routes them. It moves at
+most one record per cycle through every stage and never stalls a record
+after the merge.
+
+Capture
+-------
+
+A strobe on channel ch in the cycle whose coarse count is n belongs to the
+sampling edge C = n - 3 (mod 2^32). The channel is armed in that cycle when
+its bit in ``CHANNEL_ENABLE`` is set or ``cal_active[ch]`` is high. The hit is
+tagged CAL when ``cal_active[ch]`` is high in that same cycle.
+
+- Strobes in the first three cycles after reset (coarse counts 0, 1 and 2)
+  are ignored, because their sampling edges lie before reset.
+- Each channel keeps the codes of its accepted hits in a FIFO of 4 entries.
+- A strobe in cycle s is accepted when its channel's FIFO holds fewer than 4
+  codes. A code is held from cycle s+1 up to and including the cycle e in
+  which its record leaves the merge (see below), so the test in cycle s
+  counts the accepted hits of the channel with strobe cycle at most s-1 and
+  e at least s+1.
+- A refused strobe is dropped. It increments the channel's 16-bit saturating
+  ``DROP`` counter, and ``capture_drop`` pulses once in cycle s+2 for every
+  cycle s that had one or more drops.
+- Every cycle with accepted hits adds one group {C, hit vector} to the group
+  FIFO, which is deep enough (the next power of two at or above 4 x N_CH)
+  that it never refuses one.
+
+Merge and stamp
+---------------
+
+The merge takes the head group and sends its lowest remaining channel each
+cycle, so records leave in strictly increasing (C, channel) order. With e_r
+the cycle in which record r leaves the merge and s_r its strobe cycle,
+
+    e_r = max(s_r + 5, e_(r-1) + 1)
+
+where r-1 is the record before it in merge order. At most 4 x N_CH records
+are buffered, so a record leaves the merge at most 4 x N_CH + 5 cycles after
+its strobe.
+
+For every group the stamp stage reads T(C) from the ToD history once
+(``hist_rd_en`` with ``hist_rd_addr`` = C mod 128, data one cycle later).
+The read is issued when the group moves into the stamp stage, and its age
+``coarse_count`` - C stays between 1 and 120 (checked by assertion). The
+record appears on the stamp bus in cycle e_r + 1:
+
+=============== ===============================================
+field           value
+=============== ===============================================
+channel         ch
+code            raw tap code of the strobe
+cal             CAL tag of the hit
+coarse          C
+time            T(C), the 94-bit time of day of the edge
+=============== ===============================================
+
+Sort key
+--------
+
+Records are sorted on a 32-bit key of their corrected time, the continuous
+time modulo 2^16 ns in units of 2^-16 ns:
+
+    key = ((ns + 512 x ((sec x 101) mod 128)) mod 2^16) x 2^16 + frac
+
+Since 10^9 mod 2^16 = 101 x 512, the key runs on without a jump across a
+second boundary. Two keys a and b compare as "a at or before b" when
+(b - a) mod 2^32 is below 2^31. This is exact while every key held and the
+watermark lie within 32.768 us of each other. In operation they lie within
+a few hundred nanoseconds (the hold span plus the age of a backlog). The
+checker asserts that every arriving key lies at or after the watermark and
+less than 2^30 units (16.4 us) past it.
+
+Watermark
+---------
+
+The reorder buffer releases a record once no record still to come can be
+earlier. Records reach the buffer in merge order and T never runs backward,
+so T(C) of the oldest record that can still arrive bounds every later one.
+We call this bound the floor and take it, each cycle, from the first of:
+
+#. the oldest record that has left the merge and not yet arrived on
+   ``s_corr`` (an in-flight FIFO of its key, 32 entries),
+#. the record now leaving the merge,
+#. the previous floor, while a strobe, group or record is still inside
+   capture or merge,
+#. T(n - 3) from ``tod_time`` three cycles back, when nothing is pending
+   (a strobe in cycle n can have C = n - 3 at the lowest).
+
+A corrected time is at least T(C) - P_f - latency, so the watermark is
+
+    W = floor - P_f - 4 P_f - lat_max
+
+where the 4 P_f term is the largest loopback gate. W lags the floor by two
+cycles (one subtraction per stage), which only holds records longer.
+
+Reorder buffer
+--------------
+
+The buffer is a row of cells sorted on the key. An arriving record is
+broadcast to every cell, each cell compares it with its own key, and the
+record is placed behind every record at or before it, so records of equal
+key keep their arrival order. In the same cycle the head leaves when its key
+is at or before W and it is not an undecided loopback candidate. One record
+enters and one leaves per cycle at most.
+
+- Depth is HOLD_CYCLES + 4 x N_CH with HOLD_CYCLES = 40 (112 cells in the
+  large build, 64 in the small). A record waits for the watermark at most
+  about 1 + 16 + 4 coarse periods plus the pipeline, and while a backlog of
+  up to 4 x N_CH records drains the floor stands still, so both terms are
+  needed. The unit tests measured a high-water mark of 32 cells in the large
+  build's backlog case (15 channels hit at counts 0 and 8, one channel with a
+  latency of 16 periods).
+- If a record ever arrives at a full buffer, the head leaves at once and
+  the sticky ``OVERFLOW`` bit sets. Nothing is lost, but order may break.
+  This must never happen, and the checker asserts it.
+- A record that arrives with a key before W sets the sticky ``LATE`` bit.
+  It is sorted like any other, so it usually leaves at once and out of
+  order. This can only come from a fault upstream.
+- Corrected records are taken one cycle after ``s_corr_valid``. The unit
+  ignores them in reset and in the cycle after it.
+
+Loopback decision
+-----------------
+
+``gate_active`` and ``gate_end_time`` are registered together with the
+corrected records. A record that arrives with ``s_corr_gate`` while the gate
+is open and not yet decided is a candidate. A candidate at the head waits
+for the decision.
+
+The decision is taken in the first cycle in which the gate is open, not yet
+decided, and W lies strictly past key(``gate_end_time``). Every record that
+can fall in the gate has then arrived. With k the number of candidates held:
+
+===== ============== =========================================================
+k     kind           records
+===== ============== =========================================================
+0     MISSING        none
+1     SAMPLE         the candidate goes only to ``m_decision_*``
+2+    COLLIDE        every candidate goes on as a live record flagged COLLIDE
+===== ============== =========================================================
+
+MISSING and COLLIDE pulse ``m_decision_valid`` three cycles after the
+decision, with channel, coarse, fine and time at zero. A SAMPLE pulses when
+its record leaves the buffer, with that record's channel, coarse, fine and
+corrected time, so it can come some cycles after the decision. After a
+decision no other is taken until ``gate_active`` has been low for at least
+one cycle, so ``skd_lbk`` must drop ``gate_active`` between injections.
+A record tagged ``s_corr_gate`` when no undecided gate is open is a live
+record, and it sets the sticky ``STRAY`` bit.
+
+Routing
+-------
+
+Released records are routed in release order, three cycles after release.
+
+=================================== ==============================================
+record                              destination
+=================================== ==============================================
+SAMPLE                              ``m_decision_*`` only
+CAL, channel below N_IN+1           ``m_hit_*`` only
+channel N_IN+1 (B), epoch record    ``m_bedge_*``, and ``m_hit_*`` if CAL
+channel N_IN+1 (B), other           ``m_hit_*`` if CAL, else discarded
+channel N_IN (GNSS), live           ``m_gnss_*``, and ``m_rec_*`` if GNSS_STREAM
+channel below N_IN, live            ``m_rec_*``
+=================================== ==============================================
+
+- B's epoch record is the first record of channel N_IN+1 released after an
+  ``epoch_tick`` whose corrected time is at or after ``grid_time``, and
+  which is not a loopback candidate (SAMPLE or COLLIDE). It is taken whether
+  or not B is calibrating. No epoch record is taken between reset and the
+  first tick, and at most one per tick.
+- A record whose routing decision falls in the cycle of an ``epoch_tick`` is
+  not an epoch record. Every record in the pipeline then predates the new
+  grid time.
+- ``m_rec_flags`` carries UNCAL (``s_corr_uncal``), COLLIDE and LAT_RANGE
+  (``s_corr_lat_range``). ``m_rec_time`` is the corrected time.
+- Records on ``m_rec_*`` leave in non-decreasing corrected time. Every
+  accepted hit leaves exactly once on one of the paths above. A record sent
+  to two outputs (B's CAL epoch record, a GNSS record with GNSS_STREAM) still
+  leaves once.
+
+Registers and counters
+----------------------
+
+The window is listed in doc/regs/tsc.rst. Register requests are answered in
+the next cycle. A request in reset or in the first cycle after reset is
+ignored and gets no acknowledge. When a counter is written in the cycle it
+counts, the write wins.
+
+Limitations
+-----------
+
+- A ToD step while records are held moves their keys by the step modulo
+  2^16 ns. Order holds across a step below 32 us, but a step of whole
+  seconds can put the records after it ahead of earlier ones, and can hold
+  the buffer until it overflows. Steps are taken at ticks, usually with no
+  live traffic (the UTC step after reset).
+- ``lat_max`` enters the watermark with a delay. An increase of more than
+  4 P_f while records are in flight can let a record arrive behind W
+  (``LATE``). Large latency changes should be made while the channel is
+  disabled.
+- The in-flight FIFO holds 32 records, so the stamp to corrected latency of
+  ``skd_dnl`` and ``skd_lbk`` together must stay below 31 cycles (checked by
+  assertion and by the ``FLIGHT`` status bit).
+
+Verification
+------------
+
+``make unit-tsc`` runs the cocotb suite in three builds (small, large, and
+one with deliberately late records). The testbench drives the stamp bus
+back into the corrected bus through linear tables and fixed latencies, and
+a Python model written from this page predicts merge order and timing,
+drops, stream contents and order, routing, decisions and B's epoch records.
+
+The formal harnesses in ``formal/tsc`` run with SymbiYosys from that folder
+(``sby -f merge.sby prove`` and ``sby -f reorder.sby``). They cover capture
+and merge at 3 channels with 2-entry code FIFOs (merge order and exactly-once
+delivery of a freely chosen hit with its code), and the reorder buffer at 4
+cells with 8-bit keys (release order, exactly one cell per held record and
+release within 6 cycles once the watermark has passed it, with the gate
+closed). Results are given in formal/tsc/README.rst.
