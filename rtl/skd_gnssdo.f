@@ -36,7 +36,10 @@ rtl/gref/skd_gref_decide.v
 rtl/gref/skd_gref_regs.v
 rtl/gref/skd_gref_time_diff.v
 rtl/pm/skd_pm.v
+rtl/pm/skd_pm_bedge.v
 rtl/pm/skd_pm_div3.v
+rtl/pm/skd_pm_ref.v
+rtl/pm/skd_pm_regs.v
 rtl/alu/skd_alu.v
 rtl/alu/skd_alu_exec.v
 rtl/alu/skd_alu_mul.v

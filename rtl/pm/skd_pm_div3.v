@@ -59,13 +59,19 @@ module skd_pm_div3 (
     remainder2_reg <= remainder_reg;
   end
 
-  reg [31:0] product_reg;
-  reg [ 1:0] cross_reg;
-  reg [ 1:0] remainder3_reg;
+  // Only the low 16 bits of the multiple need a real product. Its upper bits
+  // and bit 0 times 2^17 add whole multiples of 2^16 (the cross term), and
+  // the cross term also takes off the bias, whose third is 2^16.
+  wire [31:0] product = multiple_reg[15:0] * INVERSE_LOW;
+  wire [13:0] unused_product_bits = product[31:18];
+
+  reg  [17:0] product_reg;
+  reg  [ 1:0] cross_reg;
+  reg  [ 1:0] remainder3_reg;
 
   always @(posedge clk) begin
-    product_reg    <= multiple_reg[15:0] * INVERSE_LOW;
-    cross_reg      <= (multiple_reg[17:16] * 2'd3) + {multiple_reg[0], 1'b0};
+    product_reg    <= product[17:0];
+    cross_reg      <= (multiple_reg[17:16] * 2'd3) + {multiple_reg[0], 1'b0} - 2'd1;
     remainder3_reg <= remainder2_reg;
   end
 
@@ -73,7 +79,7 @@ module skd_pm_div3 (
   reg [ 1:0] remainder4_reg;
 
   always @(posedge clk) begin
-    quotient_reg   <= product_reg[17:0] + {cross_reg, 16'd0} - 18'd65536;
+    quotient_reg   <= product_reg + {cross_reg, 16'd0};
     remainder4_reg <= remainder3_reg;
   end
 

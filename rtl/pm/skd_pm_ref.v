@@ -1,0 +1,303 @@
+// Phase of A against the accepted GNSS pulse, and the output time error.
+`include "skd_defines.vh"
+
+module skd_pm_ref (
+    input wire clk,
+    input wire rst,
+    input wire active,
+
+    // ACCEPTED REFERENCE PULSE
+    input wire                     s_ref_valid,
+    input wire [`SKD_COARSE_W-1:0] s_ref_coarse,
+    input wire [`SKD_OFFSET_W-1:0] s_ref_offset,
+    input wire [  `SKD_TIME_W-1:0] s_ref_time,
+
+    // TIME BASE
+    input wire                   epoch_tick,
+    input wire [`SKD_TIME_W-1:0] grid_time,
+    input wire [           19:0] interval_us,
+
+    // RESULTS
+    output wire        ag_done,
+    output wire [63:0] ag_value,
+    output wire        ag_restart,
+    output wire        ag_fault,
+    output wire        et_done,
+    output wire [63:0] et_value,
+    output wire        et_far
+);
+
+  localparam OFFSET_W = `SKD_OFFSET_W;
+  localparam [12:0] PERIOD_LOW = 13'd5461;  // 136533 - 2^17
+
+  // NOMINAL CYCLES SINCE THE LAST REFERENCE
+  reg  [19:0] interval_us_reg;
+  reg  [31:0] interval_cycles_reg;
+  reg  [31:0] nominal_reg;
+  reg         interval_moved_reg;
+  wire        ref_take = active & s_ref_valid;
+  wire        tick_take = active & epoch_tick;
+  wire [31:0] tick_cycles = tick_take ? interval_cycles_reg : 32'd0;
+
+  always @(posedge clk) begin
+    interval_us_reg     <= interval_us;
+    interval_cycles_reg <= {3'd0, interval_us, 9'd0} - {7'd0, interval_us, 5'd0};
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      nominal_reg        <= 32'd0;
+      interval_moved_reg <= 1'b0;
+    end else begin
+      nominal_reg <= (ref_take ? 32'd0 : nominal_reg) + tick_cycles;
+      if (interval_us != interval_us_reg) begin
+        interval_moved_reg <= 1'b1;
+      end else if (ref_take) begin
+        interval_moved_reg <= 1'b0;
+      end
+    end
+  end
+
+  // STAGE 1: SPAN SINCE THE LAST REFERENCE
+  reg                   r1_valid_reg;
+  reg [           31:0] r1_span_reg;
+  reg [           31:0] r1_nominal_reg;
+  reg [   OFFSET_W-1:0] r1_offset_reg;
+  reg [`SKD_TIME_W-1:0] r1_time_reg;
+  reg [`SKD_TIME_W-1:0] r1_grid_reg;
+  reg                   r1_restart_reg;
+  reg                   have_prev_reg;
+  reg [           31:0] prev_coarse_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r1_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= ref_take;
+    end
+    r1_span_reg    <= s_ref_coarse - prev_coarse_reg;
+    r1_nominal_reg <= nominal_reg + tick_cycles;
+    r1_offset_reg  <= s_ref_offset;
+    r1_time_reg    <= s_ref_time;
+    r1_grid_reg    <= grid_time;
+    r1_restart_reg <= ~have_prev_reg | interval_moved_reg | (interval_us != interval_us_reg);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      have_prev_reg   <= 1'b0;
+      prev_coarse_reg <= 32'd0;
+    end else if (ref_take) begin
+      have_prev_reg   <= 1'b1;
+      prev_coarse_reg <= s_ref_coarse;
+    end
+  end
+
+  // OUTPUT TIME AGAINST THE GRID
+  wire [47:0] time_error;
+  reg  [ 2:0] et_pipe_reg;
+
+  skd_gref_time_diff u_time_error (
+      .clk   (clk),
+      .time_a(r1_time_reg),
+      .time_b(r1_grid_reg),
+      .diff  (time_error),
+      .far   (et_far)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      et_pipe_reg <= 3'd0;
+    end else begin
+      et_pipe_reg <= {et_pipe_reg[1:0], r1_valid_reg};
+    end
+  end
+
+  assign et_done  = et_pipe_reg[2];
+  assign et_value = {{16{time_error[47]}}, time_error};
+
+  // STAGE 2: DEVIATION FROM THE NOMINAL COUNT
+  // The count wraps at 2^32, so the deviation is exact while it stays below
+  // 2^31 cycles, however many wraps lie between two references.
+  reg                r2_valid_reg;
+  reg [        31:0] r2_deviation_reg;
+  reg                r2_restart_reg;
+  reg [OFFSET_W-1:0] r2_offset_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r2_valid_reg <= 1'b0;
+    end else begin
+      r2_valid_reg <= r1_valid_reg;
+    end
+    r2_deviation_reg <= r1_span_reg - r1_nominal_reg;
+    r2_restart_reg   <= r1_restart_reg;
+    r2_offset_reg    <= r1_offset_reg;
+  end
+
+  // STAGE 3: RANGE AND ORIGIN
+  reg [63:0] phase_reg;  // A's accumulated deviation, whole fine units
+  reg [1:0] third_reg;  // and thirds of a fine unit
+
+  wire deviation_fits = (r2_deviation_reg[31:15] == 17'd0) || (r2_deviation_reg[31:15] == 17'h1FFFF);
+  wire origin = r2_restart_reg | ~deviation_fits;
+  wire signed [16:0] deviation_wide = {r2_deviation_reg[15], r2_deviation_reg[15:0]};
+  wire [63:0] offset_wide = {{(64 - OFFSET_W) {r2_offset_reg[OFFSET_W-1]}}, r2_offset_reg};
+
+  reg r3_valid_reg;
+  reg r3_restart_reg;
+  reg r3_fault_reg;
+  reg [15:0] r3_deviation_reg;
+  reg [16:0] r3_thirds_reg;  // deviation plus the carried thirds
+  reg [63:0] r3_phase_reg;
+  reg [OFFSET_W-1:0] r3_offset_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r3_valid_reg <= 1'b0;
+      r3_fault_reg <= 1'b0;
+    end else begin
+      r3_valid_reg <= r2_valid_reg;
+      r3_fault_reg <= r2_valid_reg & ~r2_restart_reg & ~deviation_fits;
+    end
+    r3_restart_reg   <= origin;
+    r3_deviation_reg <= origin ? 16'd0 : r2_deviation_reg[15:0];
+    r3_thirds_reg    <= origin ? 17'd0 : deviation_wide + {15'd0, third_reg};
+    r3_phase_reg     <= origin ? offset_wide : phase_reg;
+    r3_offset_reg    <= r2_offset_reg;
+  end
+
+  // DEVIATION TIMES THE PERIOD
+  // P is 136533 1/3 fine units. The whole part is a multiply, and the third
+  // goes to the division by three together with the carried thirds.
+  wire [17:0] carry_quotient;
+  wire [ 1:0] carry_third;
+
+  skd_pm_div3 u_div3 (
+      .clk      (clk),
+      .value    (r3_thirds_reg),
+      .quotient (carry_quotient),
+      .remainder(carry_third)
+  );
+
+  reg [29:0] low_product_reg;
+  reg [15:0] r4_deviation_reg;
+  reg [33:0] whole_reg;
+  reg [33:0] whole2_reg;
+  reg [33:0] whole3_reg;
+  reg [33:0] whole4_reg;
+
+  always @(posedge clk) begin
+    low_product_reg <= $signed(r3_deviation_reg) * $signed({1'b0, PERIOD_LOW});
+    r4_deviation_reg <= r3_deviation_reg;
+    whole_reg        <= {r4_deviation_reg[15], r4_deviation_reg, 17'd0} + {{4{low_product_reg[29]}}, low_product_reg};
+    whole2_reg <= whole_reg;
+    whole3_reg <= whole2_reg;
+    whole4_reg <= whole3_reg;
+  end
+
+  // PHASE UPDATE
+  // The quotient leaves the divider five cycles after stage 3, together
+  // with whole4_reg.
+  localparam HOLD_DEPTH = 5;
+
+  wire    [        63:0] step_sum;
+  wire    [        63:0] phase_next;
+  reg     [        63:0] phase_hold_reg [0:HOLD_DEPTH-1];
+  reg     [OFFSET_W-1:0] offset_hold_reg[0:HOLD_DEPTH-1];
+  integer                k;
+
+  always @(posedge clk) begin
+    phase_hold_reg[0]  <= r3_phase_reg;
+    offset_hold_reg[0] <= r3_offset_reg;
+    for (k = 1; k < HOLD_DEPTH; k = k + 1) begin
+      phase_hold_reg[k]  <= phase_hold_reg[k-1];
+      offset_hold_reg[k] <= offset_hold_reg[k-1];
+    end
+  end
+
+  skd_gref_add u_step (
+      .clk(clk),
+      .a  ({{30{whole4_reg[33]}}, whole4_reg}),
+      .b  ({{46{carry_quotient[17]}}, carry_quotient}),
+      .sub(1'b0),
+      .sum(step_sum)
+  );
+
+  reg [63:0] phase_base_reg[0:1];
+  reg [OFFSET_W-1:0] offset_base_reg[0:1];
+  reg [1:0] third_next_reg[0:1];
+
+  always @(posedge clk) begin
+    phase_base_reg[0]  <= phase_hold_reg[HOLD_DEPTH-1];
+    phase_base_reg[1]  <= phase_base_reg[0];
+    offset_base_reg[0] <= offset_hold_reg[HOLD_DEPTH-1];
+    offset_base_reg[1] <= offset_base_reg[0];
+    third_next_reg[0]  <= carry_third;
+    third_next_reg[1]  <= third_next_reg[0];
+  end
+
+  skd_gref_add u_phase (
+      .clk(clk),
+      .a  (phase_base_reg[1]),
+      .b  (step_sum),
+      .sub(1'b0),
+      .sum(phase_next)
+  );
+
+  // ROUNDED RESULT
+  // Two thirds round the phase up, which is the offset less one.
+  reg [OFFSET_W-1:0] offset_round_reg[0:1];
+  reg [1:0] third_final_reg[0:1];
+
+  always @(posedge clk) begin
+    offset_round_reg[0] <= offset_base_reg[1] - {{(OFFSET_W - 1) {1'b0}}, (third_next_reg[1] == 2'd2)};
+    offset_round_reg[1] <= offset_round_reg[0];
+    third_final_reg[0] <= third_next_reg[1];
+    third_final_reg[1] <= third_final_reg[0];
+  end
+
+  skd_gref_add u_ag (
+      .clk(clk),
+      .a  (phase_next),
+      .b  ({{(64 - OFFSET_W) {offset_round_reg[1][OFFSET_W-1]}}, offset_round_reg[1]}),
+      .sub(1'b1),
+      .sum(ag_value)
+  );
+
+  // RESULT TIMING
+  // Stage 3 to the x_AG result: divider 5, step 2, phase 2, x_AG 2.
+  localparam AG_DEPTH = 11;
+  localparam PHASE_AT = 9;
+
+  reg [AG_DEPTH-1:0] ag_pipe_reg;
+  reg [AG_DEPTH-1:0] ag_restart_pipe_reg;
+  reg [AG_DEPTH-1:0] ag_fault_pipe_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ag_pipe_reg         <= {AG_DEPTH{1'b0}};
+      ag_restart_pipe_reg <= {AG_DEPTH{1'b0}};
+      ag_fault_pipe_reg   <= {AG_DEPTH{1'b0}};
+    end else begin
+      ag_pipe_reg         <= {ag_pipe_reg[AG_DEPTH-2:0], r3_valid_reg};
+      ag_restart_pipe_reg <= {ag_restart_pipe_reg[AG_DEPTH-2:0], r3_restart_reg};
+      ag_fault_pipe_reg   <= {ag_fault_pipe_reg[AG_DEPTH-2:0], r3_fault_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg <= 64'd0;
+      third_reg <= 2'd0;
+    end else if (ag_pipe_reg[PHASE_AT-1]) begin
+      phase_reg <= phase_next;
+      third_reg <= third_final_reg[1];
+    end
+  end
+
+  assign ag_done    = ag_pipe_reg[AG_DEPTH-1];
+  assign ag_restart = ag_restart_pipe_reg[AG_DEPTH-1];
+  assign ag_fault   = ag_fault_pipe_reg[AG_DEPTH-1];
+
+endmodule
