@@ -237,7 +237,7 @@ class LoopbackPath:
             leave = delay_line_time(self.clock, cycle, code)
             strobe = self.driver.pin_event(channels[0], leave + self.path, "lbk", len(self.pulses))
             self.pulses.append((cycle, channels[0], code, strobe))
-            await FallingEdge(dut.clk)
+            await self.cycles.fall(cycle + 1)
             if int(dut.lbk_pulse.value):
                 self.errors.append(f"lbk_pulse high for more than one cycle at {cycle}")
 

@@ -5,7 +5,8 @@ from records import RecordModel
 from stream import StreamMonitor
 from timebase import P_PS
 from tod import TimeOfDay
-from top_bench import CSR, LBK
+from records import capture
+from top_bench import CSR, LBK, TSC
 
 
 class StampBench:
@@ -14,7 +15,7 @@ class StampBench:
     channel, and the record model with the linear tables of a fresh reset."""
 
     def __init__(self, bench, seed=1, latencies_ps=None, jitter_ps=0.0, b_offset=3.7e-7,
-                 ready=1.0, spread=0.5):
+                 ready=1.0, spread=0.5, enable=None):
         self.bench = bench
         dut = bench.dut
         n_ch = bench.n_ch
@@ -32,6 +33,9 @@ class StampBench:
         self.model = RecordModel(self.tod, [linear_table()] * n_ch, self.latency_fine,
                                  [True] * n_ch)
         self.stream = StreamMonitor(dut, bench.cycles, ready, bench.rng)
+        user = (1 << bench.n_in) - 1
+        self.enable = (user | 1 << bench.b_channel) if enable is None else enable
+        self.enable_from = 0
 
     async def start(self):
         await self.bench.reset()
@@ -39,6 +43,8 @@ class StampBench:
         for ch, latency in enumerate(self.latency_fine):
             if latency:
                 await self.bench.write(LBK + 0x200 + 4 * ch, latency)
+        await self.bench.write(TSC + 0x000, self.enable)
+        self.enable_from = self.bench.cycles.now()
         self.driver.start()
         self.stream.start()
 
@@ -56,12 +62,19 @@ class StampBench:
                 count += 1
         return count
 
-    def expect_driven(self, since_cycle=2):
-        # Live strobes on user channels from the first accepted cycle on.
-        for strobe in self.driver.driven:
-            if (strobe.kind == "live" and strobe.channel < self.bench.n_in
-                    and strobe.driven >= since_cycle):
+    def _enabled(self, cycle, channel):
+        if channel == self.bench.b_channel and cycle < self.enable_from:
+            return True
+        return cycle >= self.enable_from and (self.enable >> channel) & 1
+
+    def expect_driven(self):
+        # Live strobes on user channels that capture accepts.
+        strobes = [(strobe.driven, strobe.channel, strobe) for strobe in self.driver.driven]
+        accepted, self.drops = capture(strobes, self._enabled)
+        for _, channel, strobe in accepted:
+            if strobe.kind == "live" and channel < self.bench.n_in:
                 self.model.expect(strobe)
+        return accepted
 
     async def stream_drops(self):
         return await self.bench.read(CSR + 0x028)

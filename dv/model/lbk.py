@@ -67,3 +67,49 @@ class Tracker:
     @property
     def register(self):
         return self.in_use | (1 << 31 if self.out_of_range else 0)
+
+
+class LoopbackModel:
+    """Injections of the loopback unit and the tracker of each channel,
+    from the pulses seen on lbk_pulse and the returns the board produced."""
+
+    def __init__(self, n_ch, ka=2, kb=5):
+        self.trackers = [Tracker(ka, kb) for _ in range(n_ch)]
+        self.pulses = [0] * n_ch
+        self.path = [0] * n_ch
+        self.gate_half = P_F
+        self.counts = {"samples": 0, "collisions": 0, "missing": 0, "skipped": 0}
+
+    def expected_code(self, channel):
+        return pulse_code(self.pulses[channel])
+
+    def injection(self, channel, code, pulse_cycle, returns, table):
+        """returns: the records of the channel that landed in the gate, as
+        (coarse, code) pairs. Gives the kind and the measurement."""
+        self.pulses[channel] += 1
+        total = code_delay(code) + self.path[channel]
+        if not returns:
+            self.counts["missing"] += 1
+            self.trackers[channel].coast()
+            return "missing", None
+        if len(returns) > 1:
+            self.counts["collisions"] += 1
+            self.trackers[channel].coast()
+            return "collide", None
+        coarse, return_code = returns[0]
+        delta = (coarse - pulse_cycle) % (1 << 32)
+        measured = measurement(delta, table[return_code], total)
+        self.counts["samples"] += 1
+        if delta >= 512:
+            self.trackers[channel].coast()
+        else:
+            self.trackers[channel].update(measured)
+        return "sample", measured
+
+    def skip(self, channel):
+        self.counts["skipped"] += 1
+        self.trackers[channel].coast()
+
+    def gate(self, channel, pulse_time_fine, code):
+        centre = pulse_time_fine + code_delay(code) + self.path[channel]
+        return centre - self.gate_half, centre + self.gate_half

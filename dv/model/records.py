@@ -84,3 +84,25 @@ def count_flags(records, flag):
 
 __all__ = ["RecordModel", "check_stream", "count_flags", "FLAG_COLLIDE", "FLAG_LAT",
            "FLAG_LOSS", "FLAG_UNCAL"]
+
+
+def capture(strobes, enabled, fifo_depth=4):
+    """Capture and merge of the tsc unit. strobes are (cycle, channel, item)
+    for every strobe on the pins. Returns the accepted items in merge order
+    with their merge leave cycle, and the drops per channel."""
+    accepted = []
+    drops = Counter()
+    held = defaultdict(list)                 # channel -> leave cycles of held codes
+    last_leave = None
+    for cycle, channel, item in sorted(strobes, key=lambda entry: (entry[0], entry[1])):
+        if cycle < 3 or not enabled(cycle, channel):
+            continue
+        occupancy = sum(1 for leave in held[channel] if leave >= cycle + 1)
+        if occupancy >= fifo_depth:
+            drops[channel] += 1
+            continue
+        leave = cycle + 5 if last_leave is None else max(cycle + 5, last_leave + 1)
+        last_leave = leave
+        held[channel] = [value for value in held[channel] if value >= cycle + 1] + [leave]
+        accepted.append((leave, channel, item))
+    return accepted, drops

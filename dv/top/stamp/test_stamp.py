@@ -4,7 +4,7 @@ import numpy as np
 from records import check_stream
 from stamp_bench import StampBench
 from timebase import P_PS
-from top_bench import CSR, TopBench
+from top_bench import CSR, TSC, TopBench
 
 IRQ_STATUS = CSR + 0x010
 STREAM_SEQ = CSR + 0x02C
@@ -76,8 +76,8 @@ async def test_same_and_adjacent_periods_unequal_latency(dut):
 
 @cocotb.test()
 async def test_burst_above_rate_counted_drops(dut):
-    # Every user channel fires on every cycle for a while. Records may be
-    # lost only at the full capture FIFO, where each loss is counted.
+    # Every user channel fires on every cycle for a while. Strobes are lost
+    # only at a full code FIFO, where the capture model counts each one.
     bench = TopBench(dut, seed=13, watchdog=200_000)
     stamp = StampBench(bench, seed=13)
     await stamp.start()
@@ -87,17 +87,22 @@ async def test_burst_above_rate_counted_drops(dut):
     await bench.cycles.fall(first + 2300)
     await settle(stamp)
     stamp.expect_driven()
-    drops = await stamp.stream_drops()
-    failures, summary = check_stream(stamp.model, stamp.stream.records, drops,
-                                     capture_losses=None)
+    capture_drops = sum(stamp.drops.values())
+    failures, summary = check_stream(stamp.model, stamp.stream.records,
+                                     await stamp.stream_drops(), capture_losses=0)
     status = await bench.read(IRQ_STATUS)
-    dut._log.info(f"{summary}, irq_status {status:#x}")
-    # Without a capture drop counter in the register map, a loss is only
-    # accepted together with the capture_drop interrupt.
-    if summary["missing"] and not status & IRQ_CAPTURE_DROP:
-        failures.append("records missing without the capture_drop interrupt")
-    failures = [text for text in failures if "drops account for" not in text
-                or not status & IRQ_CAPTURE_DROP]
+    dut._log.info(f"{summary}, capture drops {dict(stamp.drops)}, irq_status {status:#x}")
+    for channel in range(bench.n_ch):
+        counted = await bench.read(TSC + 0x100 + 4 * channel)
+        if counted != stamp.drops[channel]:
+            failures.append(f"DROP[{channel}] {counted}, model {stamp.drops[channel]}")
+    if not capture_drops:
+        failures.append("the burst dropped nothing, the case was not reached")
+    if not status & IRQ_CAPTURE_DROP:
+        failures.append(f"irq_status {status:#x} without capture_drop")
+    tsc_status = await bench.read(TSC + 0x00C)
+    if tsc_status:
+        failures.append(f"tsc STATUS {tsc_status:#x}")
     assert not failures, "\n".join(failures[:20])
 
 
