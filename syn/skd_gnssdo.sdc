@@ -3,6 +3,11 @@ set clock_period 2083
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Setup margin for PLL jitter and clock-tree skew that the ideal clock of
+# synthesis does not see. It also keeps synthesis from settling on ripple
+# adders that only just meet the period in its own wire estimate.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+
 # PORT BUDGET
 # Every port meets a flip-flop on the board side, and the logic outside the
 # block takes 30% of the period. The minimum delays give the outside 5% of
