@@ -74,12 +74,6 @@ avar_update:
         ld      r14, AV_LAG2+1(r9)
         ld      r12, AV_LAG1+2(r9)
         ld      r15, AV_LAG2+2(r9)
-        ld      r16, 0(r9)
-        ld      r17, 1(r9)
-        ld      r18, 2(r9)
-        ld      r19, 3(r9)
-        ld      r20, 4(r9)
-        ld      r21, 5(r9)
         adds    r53, r32, r13           ; x + x[n-2m]
         adds    r54, r10, r10           ; 2 x[n-m]
         adds    r55, r33, r14
@@ -87,46 +81,50 @@ avar_update:
         adds    r57, r34, r15
         adds    r58, r12, r12
         subs    r53, r53, r54           ; d
-        ld      r22, AV_PAIRS(r9)
+        ld      r16, 0(r9)
         subs    r55, r55, r56
         subs    r57, r57, r58
         subs    r54, r0, r53
-        st      r32, AV_NEW(r9)
+        ld      r17, 1(r9)
         subs    r56, r0, r55
         subs    r58, r0, r57
         max     r53, r53, r54           ; |d|
-        st      r33, AV_NEW+1(r9)
+        ld      r18, 2(r9)
         max     r55, r55, r56
         max     r57, r57, r58
         min     r53, r53, r26
-        st      r34, AV_NEW+2(r9)
+        ld      r19, 3(r9)
         min     r55, r55, r26
         min     r57, r57, r26
         mul     r53, r53.lu, r53.lu     ; d^2
-        addi    r22, r22, 1
+        ld      r20, 4(r9)
         mul     r55, r55.lu, r55.lu
         mul     r57, r57.lu, r57.lu
-        nop     2
-        st      r22, AV_PAIRS(r9)
-        addc    r16, r16, r53
-        nop     2
-        adc     r17, r17, r0
-        addc    r18, r18, r55
-        nop     2
-        adc     r19, r19, r0
-        addc    r20, r20, r57
+        ld      r21, 5(r9)
+        add     r16, r16, r53           ; low words
+        ld      r22, AV_PAIRS(r9)
+        add     r18, r18, r55
+        add     r20, r20, r57
+        sltu    r53, r16, r53           ; carries
+        sltu    r55, r18, r55
+        sltu    r57, r20, r57
+        add     r17, r17, r53           ; high words
+        add     r19, r19, r55
+        add     r21, r21, r57
+        addi    r22, r22, 1
+        st      r32, AV_NEW(r9)         ; after every lag read of the level
+        st      r33, AV_NEW+1(r9)
+        st      r34, AV_NEW+2(r9)
         st      r16, 0(r9)
-        nop
-        adc     r21, r21, r0
         st      r18, 2(r9)
+        st      r20, 4(r9)
         st      r17, 1(r9)
         st      r19, 3(r9)
-        st      r20, 4(r9)
         st      r21, 5(r9)
-        st      r0, AV_COMMIT(r9)
         sub     r52, r25, r9
+        st      r22, AV_PAIRS(r9)
+        st      r0, AV_COMMIT(r9)       ; last, it closes the level's writes
         addi    r9, r9, 32
-        nop
         bgtz    r52, avar_update
 
 ; FINALIZES
@@ -165,132 +163,160 @@ avar_final_pairs:
         mul     r29, r1.lu, r50.lu, 32  ; F = yn yq / 2^32
         add     r30, r2, r51            ; sn + sq
         shl     r31, r8, 1              ; 2 k
-        nop     2
+        mov     r52, r11
+        mov     r53, r10
         add     r30, r30, r31
+        mov     r54, r13
+        mov     r55, r12
         li      r31, 285
-        nop     2
+        mov     r56, r15
+        mov     r57, r14
         sub     r30, r31, r30           ; base exponent of the pair terms
+        call    avar_cvt3
+        mov     r16, r52                ; AG
+        mov     r17, r54                ; BG
+        mov     r18, r56                ; AB
 
-        ; pair variances
-        mov     r1, r11
-        mov     r2, r10
-        call    avar_cvt
-        mov     r16, r1                 ; AG
-        mov     r1, r13
-        mov     r2, r12
-        call    avar_cvt
-        mov     r17, r1                 ; BG
-        mov     r1, r15
-        mov     r2, r14
-        call    avar_cvt
-        mov     r18, r1                 ; AB
+        ; three-cornered hat on twice each source's sum, 128-bit signed
+        add     r53, r10, r14           ; A: AG + AB - BG
+        add     r55, r12, r14           ; B: BG + AB - AG
+        add     r57, r10, r12           ; G: AG + BG - AB
+        add     r52, r11, r15
+        add     r54, r13, r15
+        add     r56, r11, r13
+        sltu    r1, r53, r10            ; carries
+        sltu    r2, r55, r12
+        sltu    r3, r57, r10
+        add     r52, r52, r1
+        add     r54, r54, r2
+        add     r56, r56, r3
+        sltu    r1, r53, r12            ; borrows
+        sltu    r2, r55, r10
+        sltu    r3, r57, r14
+        sub     r53, r53, r12
+        sub     r55, r55, r10
+        sub     r57, r57, r14
+        sub     r52, r52, r13
+        sub     r54, r54, r11
+        sub     r56, r56, r15
+        sub     r52, r52, r1
+        sub     r54, r54, r2
+        sub     r56, r56, r3
 
-        ; three-cornered hat, twice each source's sum
+        ; only a positive sum converts, anything else gives the floor
+        or      r1, r52, r53
+        or      r2, r54, r55
+        or      r3, r56, r57
+        slt     r4, r52, r0
+        slt     r5, r54, r0
+        slt     r6, r56, r0
+        sltu    r1, r0, r1
+        sltu    r2, r0, r2
+        sltu    r3, r0, r3
+        slt     r19, r4, r1             ; nonzero and not negative
+        slt     r20, r5, r2
+        slt     r21, r6, r3
         addi    r30, r30, -1
-        addc    r2, r10, r14            ; AG + AB - BG
-        nop     2
-        adc     r1, r11, r15
-        subc    r2, r2, r12
-        nop     2
-        sbc     r1, r1, r13
-        nop     2
-        call    avar_hat
-        mov     r19, r1                 ; A
-        addc    r2, r12, r14            ; BG + AB - AG
-        nop     2
-        adc     r1, r13, r15
-        subc    r2, r2, r10
-        nop     2
-        sbc     r1, r1, r11
-        nop     2
-        call    avar_hat
-        mov     r20, r1                 ; B
-        addc    r2, r10, r12            ; AG + BG - AB
-        nop     2
-        adc     r1, r11, r13
-        subc    r2, r2, r14
-        nop     2
-        sbc     r1, r1, r15
-        nop     2
-        call    avar_hat
-        shl     r21, r1, 32             ; G
+        sub     r19, r0, r19
+        sub     r20, r0, r20
+        sub     r21, r0, r21
+        call    avar_cvt3
+        and     r52, r52, r19
+        and     r54, r54, r20
+        and     r56, r56, r21
+        max     r52, r52, r28           ; A
+        max     r54, r54, r28           ; B
+        max     r56, r56, r28           ; G
 
         ; result words
         shl     r17, r17, 32
-        shl     r19, r19, 32
-        nop
-        or      r21, r21, r20
+        shl     r52, r52, 32
+        shl     r56, r56, 32
         or      r16, r16, r17
-        or      r18, r18, r19
-        st      r21, AV_RESULT+2(r9)
-        nop
+        or      r18, r18, r52
+        or      r54, r54, r56
         st      r16, AV_RESULT(r9)
         st      r18, AV_RESULT+1(r9)
+        st      r54, AV_RESULT+2(r9)
         ret
 
-; HAT TERM
-; r1:r2 = signed 128-bit twice a source's sum. A result at or below the
-; floor, or a sum at or below zero, gives the floor.
-avar_hat:
-        or      r3, r1, r2
+; BINARY32 OF THREE 128-BIT VALUES
+; (r52:r53), (r54:r55) and (r56:r57) are three unsigned values, high word
+; first. With F = r29 and the base exponent r30 each becomes the binary32 of
+; value * F * 2^(base - 318), truncated, in r52, r54 and r56. Zero, and
+; anything below the smallest normal, gives 0, anything above the largest
+; finite value gives that value. The three run interleaved.
+avar_cvt3:
+        clz     r58, r52
+        clz     r59, r54
+        clz     r60, r56
+        li      r7, 64
         nop     2
-        bltz    r1, avar_hat_floor
-        beqz    r3, avar_hat_floor
-        call    avar_cvt
-        max     r1, r1, r28
-        nop     2
-        ret
-avar_hat_floor:
-        mov     r1, r28
-        nop     2
-        ret
-
-; BINARY32 FROM A 128-BIT SUM
-; r1:r2 = V (unsigned, nonzero), r29 = F, r30 = base exponent. Returns
-; r1 = binary32 of V * F * 2^(base - 318 + ...), truncated, see the notes.
-avar_cvt:
-        clz     r3, r1
-        clz     r4, r2
-        li      r6, 64
-        nop
-        beqz    r1, avar_cvt_low
-        sub     r5, r6, r3              ; 64 - z
-        shlv    r1, r1, r3
-        nop
-        shrv    r2, r2, r5
-        nop     2
-        or      r1, r1, r2              ; top 64 bits
-        br      avar_cvt_mantissa
-avar_cvt_low:
-        shlv    r1, r2, r4
-        add     r3, r4, r6              ; z = 64 + clz(lo)
-        nop     1
-avar_cvt_mantissa:
-        mul     r1, r1.hu, r29.lu       ; P = M_h F
-        sub     r7, r30, r3             ; base - z
-        li      r6, 255
-        nop     2
-        clz     r4, r1
-        nop     2
-        shlv    r1, r1, r4
-        sub     r7, r7, r4              ; biased exponent
-        nop     1
-        shr     r1, r1, 40              ; 24-bit mantissa
-        slt     r5, r7, r6
-        nop     1
-        andi    r1, r1, 0x7FFFFF
-        blez    r7, avar_cvt_zero
-        beqz    r5, avar_cvt_huge
-        shl     r7, r7, 23
-        nop     2
-        or      r1, r1, r7
-        nop     2
-        ret
-avar_cvt_zero:
-        li      r1, 0
-        nop     2
-        ret
-avar_cvt_huge:
-        li      r1, AV_F32_MAX
-        nop     2
+        sub     r61, r7, r58
+        sub     r62, r7, r59
+        sub     r63, r7, r60
+        shlv    r52, r52, r58
+        shlv    r54, r54, r59
+        shlv    r56, r56, r60
+        shrv    r53, r53, r61
+        shrv    r55, r55, r62
+        shrv    r57, r57, r63
+        or      r52, r52, r53           ; top bits, normalized unless the high word was zero
+        or      r54, r54, r55
+        or      r56, r56, r57
+        clz     r1, r52
+        clz     r2, r54
+        clz     r3, r56
+        shlv    r52, r52, r1
+        shlv    r54, r54, r2
+        shlv    r56, r56, r3
+        add     r58, r58, r1            ; z
+        add     r59, r59, r2
+        add     r60, r60, r3
+        mul     r52, r52.hu, r29.lu     ; P = M_h F
+        mul     r54, r54.hu, r29.lu
+        mul     r56, r56.hu, r29.lu
+        sub     r58, r30, r58           ; base - z
+        sub     r59, r30, r59
+        sub     r60, r30, r60
+        clz     r1, r52
+        clz     r2, r54
+        clz     r3, r56
+        sltu    r4, r0, r52             ; value not zero
+        sltu    r5, r0, r54
+        sltu    r6, r0, r56
+        shlv    r52, r52, r1
+        shlv    r54, r54, r2
+        shlv    r56, r56, r3
+        sub     r58, r58, r1            ; biased exponent
+        sub     r59, r59, r2
+        sub     r60, r60, r3
+        shr     r52, r52, 40            ; 24-bit mantissa
+        shr     r54, r54, 40
+        shr     r56, r56, 40
+        slt     r1, r0, r58
+        slt     r2, r0, r59
+        slt     r3, r0, r60
+        andi    r52, r52, 0x7FFFFF
+        andi    r54, r54, 0x7FFFFF
+        andi    r56, r56, 0x7FFFFF
+        and     r1, r1, r4
+        and     r2, r2, r5
+        and     r3, r3, r6
+        shl     r58, r58, 23
+        shl     r59, r59, 23
+        shl     r60, r60, 23
+        sub     r1, r0, r1              ; keep mask
+        sub     r2, r0, r2
+        sub     r3, r0, r3
+        or      r52, r52, r58
+        or      r54, r54, r59
+        or      r56, r56, r60
+        li      r7, AV_F32_MAX
+        and     r52, r52, r1
+        and     r54, r54, r2
+        and     r56, r56, r3
+        min     r52, r52, r7
+        min     r54, r54, r7
+        min     r56, r56, r7
         ret

@@ -2,13 +2,12 @@
 ; Word addresses of skd_ens, its member blocks (A = 0, B = 1) and the
 ; Allan words it reads.
 .equ    EN_PHASE, 0x200
-.equ    EN_DAC_DELTA, 0x201
+.equ    EN_DAC_LAST, 0x201
 .equ    EN_GAINS, 0x202
 .equ    EN_CAP, 0x203
 .equ    EN_KSIGMA2, 0x204
 .equ    EN_DROP_EPOCHS, 0x205
 .equ    EN_MIN_PAIRS, 0x206
-.equ    EN_EFC_GAIN, 0x207
 .equ    EN_CHECK, 0x208
 .equ    EN_STATUS, 0x209
 .equ    EN_A, 0x210
@@ -25,6 +24,11 @@
 .equ    EN_AV_INTERVAL, 0x304
 .equ    EN_AV_TAU0, 0x308
 .equ    EN_AV_PAIRS0, 0x406
+.equ    EN_CACHE_INTERVAL, 0x20A
+.equ    EN_CACHE_RECIP, 0x20B
+.equ    EN_SRV_GAIN, 0x101
+.equ    EN_SRV_D_BASE, 0x104
+.equ    EN_SRV_D_PREV, 0x141
 .equ    EN_ONE, 0x40000000
 .equ    EN_HALF, 0x20000000
 
@@ -76,7 +80,7 @@ ens_epoch:
         ld      dropa, EN_A+EN_DROP
         ld      dropb, EN_B+EN_DROP
         ld      x0, EN_PHASE
-        ld      r20, EN_DAC_DELTA
+        ld      r20, EN_DAC_LAST
         ld      gains, EN_GAINS
         ld      cap, EN_CAP
         ld      k2, EN_KSIGMA2
@@ -84,7 +88,9 @@ ens_epoch:
         ld      r27, EN_AV_INTERVAL
         ld      r28, EN_AV_PAIRS0
         ld      r29, EN_MIN_PAIRS
-        ld      r30, EN_EFC_GAIN
+        ld      r30, EN_SRV_GAIN
+        ld      r62, EN_SRV_D_PREV
+        ld      r63, EN_SRV_D_BASE
         li      r31, 1000
         li      r3, 1
         li      status, 0
@@ -93,19 +99,33 @@ ens_epoch:
         andi    flaga, flaga, 3         ; unavailable and stepped are per epoch
         andi    flagb, flagb, 3
         max     r27, r27, r3            ; at least 1 us before the first interval
-        nop     2
+        andi    r4, flaga, 1            ; the ensemble has run since reset
+        nop     1
         mul     r27, r27.lu, r31.lu     ; I in ns
         nop     4
         mul     r1, r27.lu, r27.lu      ; I^2
-        mul     r2, r30.ls, r27.lu, 24  ; EFC step, frequency units per DAC LSB
-        nop     3
+        nop     4
         clz     ishift, r1
         nop     2
         shlv    inorm, r1, ishift
-        mul     r2, r2.ls, r20.ls       ; feed-forward of the last DAC change
-        nop     4
-        add     fa, fa, r2
-        add     fga, fga, r2
+
+        ; DAC changes since the last run, fed forward to A as g dD
+        ; The first run after reset takes A's steering from D_base, so that
+        ; the ensemble starts on A's unsteered time.
+        bnez    r4, ens_feed
+        mov     r20, r63
+ens_feed:
+        nop     2
+        sub     r2, r62, r20
+        st      r62, EN_DAC_LAST
+        nop     1
+        mul     r1, r2.ls, r30.lu       ; g dD, fraction
+        mov     r2, r27
+        li      r3, 32
+        nop     2
+        call    mulhi                   ; frequency units
+        add     fa, fa, r1
+        add     fga, fga, r1
 
         ; drop countdown
         sltu    r3, r0, dropa
@@ -378,7 +398,6 @@ ens_gnss_b_done:
         st      wa, EN_A+EN_WEIGHT
         st      wb, EN_B+EN_WEIGHT
         st      x0, EN_PHASE
-        st      r0, EN_DAC_DELTA
         st      status, EN_STATUS
         st      r0, EN_CHECK
 
@@ -391,6 +410,33 @@ ens_gnss_b_done:
         sar     r1, r1, 16
         nop     2
         sub     r40, r32, r1
+
+        ; f_A for the servo, as a fraction: f_A 2^32 / I with 1/I cached
+        ld      r1, EN_CACHE_INTERVAL
+        ld      r2, EN_CACHE_RECIP
+        nop     3
+        sub     r3, r1, r27
+        nop     2
+        beqz    r3, ens_recip_known
+        mov     r1, r27
+        call    recip                   ; 1/I = y 2^-s
+        shl     r3, r2, 32
+        st      r27, EN_CACHE_INTERVAL
+        nop     1
+        or      r2, r1, r3
+        nop     2
+        st      r2, EN_CACHE_RECIP
+ens_recip_known:
+        shls    r1, fa, 19
+        shr     r3, r2, 32
+        nop     2
+        addi    r3, r3, -13
+        li      r4, 32
+        nop     2
+        max     r3, r3, r4
+        nop     2
+        call    mulhi
+        mov     r42, r1
         nop     2
         ret
 

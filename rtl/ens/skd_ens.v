@@ -38,13 +38,12 @@ module skd_ens #(
 
   // LOAD/STORE MAP (word addresses)
   localparam [11:0] LS_PHASE = 12'h200;
-  localparam [11:0] LS_DAC_DELTA = 12'h201;
+  localparam [11:0] LS_DAC_LAST = 12'h201;
   localparam [11:0] LS_GAINS = 12'h202;
   localparam [11:0] LS_CAP = 12'h203;
   localparam [11:0] LS_KSIGMA2 = 12'h204;
   localparam [11:0] LS_DROP_EPOCHS = 12'h205;
   localparam [11:0] LS_MIN_PAIRS = 12'h206;
-  localparam [11:0] LS_EFC_GAIN = 12'h207;
   localparam [11:0] LS_CHECK = 12'h208;
   localparam [11:0] LS_STATUS = 12'h209;
   localparam [11:0] LS_SCRATCH0 = 12'h20A;
@@ -82,7 +81,6 @@ module skd_ens #(
   wire [REG_W-1:0] gains;
   wire [REG_W-1:0] drop_epochs;
   wire [REG_W-1:0] min_pairs;
-  wire [REG_W-1:0] efc_gain;
   wire [N_MEMBERS*REG_W-1:0] default_avar;
 
   // MEMBER DECODE
@@ -94,26 +92,26 @@ module skd_ens #(
 
   // GLOBAL STATE
   reg [DATA_W-1:0] phase_reg;
-  reg [DATA_W-1:0] dac_delta_reg;
+  reg [DATA_W-1:0] dac_last_reg;
   reg [DATA_W-1:0] status_reg;
   reg [DATA_W-1:0] scratch0_reg;
   reg [DATA_W-1:0] scratch1_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      phase_reg     <= {DATA_W{1'b0}};
-      dac_delta_reg <= {DATA_W{1'b0}};
-      status_reg    <= {DATA_W{1'b0}};
-      scratch0_reg  <= {DATA_W{1'b0}};
-      scratch1_reg  <= {DATA_W{1'b0}};
+      phase_reg    <= {DATA_W{1'b0}};
+      dac_last_reg <= {DATA_W{1'b0}};
+      status_reg   <= {DATA_W{1'b0}};
+      scratch0_reg <= {DATA_W{1'b0}};
+      scratch1_reg <= {DATA_W{1'b0}};
     end else if (ls_wr) begin
       case (s_ls_addr)
-        LS_PHASE:     phase_reg <= s_ls_wdata;
-        LS_DAC_DELTA: dac_delta_reg <= s_ls_wdata;
-        LS_STATUS:    status_reg <= s_ls_wdata;
-        LS_SCRATCH0:  scratch0_reg <= s_ls_wdata;
-        LS_SCRATCH1:  scratch1_reg <= s_ls_wdata;
-        default:      ;
+        LS_PHASE:    phase_reg <= s_ls_wdata;
+        LS_DAC_LAST: dac_last_reg <= s_ls_wdata;
+        LS_STATUS:   status_reg <= s_ls_wdata;
+        LS_SCRATCH0: scratch0_reg <= s_ls_wdata;
+        LS_SCRATCH1: scratch1_reg <= s_ls_wdata;
+        default:     ;
       endcase
     end
   end
@@ -234,13 +232,12 @@ module skd_ens #(
     ls_word_value = {DATA_W{1'b0}};
     case (s_ls_addr)
       LS_PHASE:       ls_word_value = phase_reg;
-      LS_DAC_DELTA:   ls_word_value = dac_delta_reg;
+      LS_DAC_LAST:    ls_word_value = dac_last_reg;
       LS_GAINS:       ls_word_value[REG_W-1:0] = gains;
       LS_CAP:         ls_word_value[REG_W-1:0] = cap;
       LS_KSIGMA2:     ls_word_value[REG_W-1:0] = ksigma2;
       LS_DROP_EPOCHS: ls_word_value[REG_W-1:0] = drop_epochs;
       LS_MIN_PAIRS:   ls_word_value[REG_W-1:0] = min_pairs;
-      LS_EFC_GAIN:    ls_word_value = {{(DATA_W - REG_W) {efc_gain[REG_W-1]}}, efc_gain};
       LS_CHECK:       ls_word_value[31:0] = check_sum;
       LS_STATUS:      ls_word_value = status_reg;
       LS_SCRATCH0:    ls_word_value = scratch0_reg;
@@ -305,7 +302,6 @@ module skd_ens #(
       .gains       (gains),
       .drop_epochs (drop_epochs),
       .min_pairs   (min_pairs),
-      .efc_gain    (efc_gain),
       .default_avar(default_avar)
   );
 

@@ -40,7 +40,6 @@ module skd_ens_host #(
     output reg  [          `SKD_REG_DATA_W-1:0] gains,
     output reg  [          `SKD_REG_DATA_W-1:0] drop_epochs,
     output reg  [          `SKD_REG_DATA_W-1:0] min_pairs,
-    output reg  [          `SKD_REG_DATA_W-1:0] efc_gain,
     output wire [N_MEMBERS*`SKD_REG_DATA_W-1:0] default_avar
 );
 
@@ -53,7 +52,6 @@ module skd_ens_host #(
   localparam [ADDR_W-1:0] R_GAINS = 10'h008;
   localparam [ADDR_W-1:0] R_DROP_EPOCHS = 10'h00C;
   localparam [ADDR_W-1:0] R_MIN_PAIRS = 10'h010;
-  localparam [ADDR_W-1:0] R_EFC_GAIN = 10'h014;
   localparam [ADDR_W-1:0] R_STATUS = 10'h018;
   localparam [ADDR_W-1:0] R_WEIGHT_ERRORS = 10'h01C;
   localparam [ADDR_W-1:0] R_CHECK_SUM = 10'h020;
@@ -108,7 +106,6 @@ module skd_ens_host #(
   reg [REG_W-1:0] gains_host_reg;
   reg [REG_W-1:0] drop_epochs_host_reg;
   reg [REG_W-1:0] min_pairs_host_reg;
-  reg [REG_W-1:0] efc_gain_host_reg;
   localparam [REG_W-1:0] GAINS_MASK = 32'h0000_1F1F;
 
   always @(posedge clk) begin
@@ -118,13 +115,11 @@ module skd_ens_host #(
       gains_host_reg       <= GAINS_RESET;
       drop_epochs_host_reg <= DROP_EPOCHS_RESET;
       min_pairs_host_reg   <= MIN_PAIRS_RESET;
-      efc_gain_host_reg    <= 32'd0;
       cap                  <= CAP_RESET;
       ksigma2              <= KSIGMA2_RESET;
       gains                <= GAINS_RESET;
       drop_epochs          <= DROP_EPOCHS_RESET;
       min_pairs            <= MIN_PAIRS_RESET;
-      efc_gain             <= 32'd0;
     end else begin
       if (host_write) begin
         case (addr_reg)
@@ -133,7 +128,6 @@ module skd_ens_host #(
           R_GAINS:       gains_host_reg <= wdata_reg & GAINS_MASK;
           R_DROP_EPOCHS: drop_epochs_host_reg <= {16'd0, wdata_reg[15:0]};
           R_MIN_PAIRS:   min_pairs_host_reg <= wdata_reg;
-          R_EFC_GAIN:    efc_gain_host_reg <= wdata_reg;
           default:       ;
         endcase
       end
@@ -143,7 +137,6 @@ module skd_ens_host #(
         gains       <= gains_host_reg;
         drop_epochs <= drop_epochs_host_reg;
         min_pairs   <= min_pairs_host_reg;
-        efc_gain    <= efc_gain_host_reg;
       end
     end
   end
@@ -259,10 +252,6 @@ module skd_ens_host #(
       end
       R_MIN_PAIRS: begin
         read_word = min_pairs_host_reg;
-        writable  = 1'b1;
-      end
-      R_EFC_GAIN: begin
-        read_word = efc_gain_host_reg;
         writable  = 1'b1;
       end
       R_STATUS: read_word = {status[7:0], 7'd0, weight_error_reg, unavailable_byte, dropped_byte};

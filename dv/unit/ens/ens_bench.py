@@ -9,13 +9,12 @@ WEIGHT_ONE = 1 << 30
 
 # load/store words
 LS_PHASE = 0x200
-LS_DAC_DELTA = 0x201
+LS_DAC_LAST = 0x201
 LS_GAINS = 0x202
 LS_CAP = 0x203
 LS_KSIGMA2 = 0x204
 LS_DROP_EPOCHS = 0x205
 LS_MIN_PAIRS = 0x206
-LS_EFC_GAIN = 0x207
 LS_CHECK = 0x208
 LS_STATUS = 0x209
 LS_SCRATCH0 = 0x20A
@@ -30,7 +29,6 @@ R_KSIGMA2 = 0x004
 R_GAINS = 0x008
 R_DROP_EPOCHS = 0x00C
 R_MIN_PAIRS = 0x010
-R_EFC_GAIN = 0x014
 R_STATUS = 0x018
 R_WEIGHT_ERRORS = 0x01C
 R_CHECK_SUM = 0x020
@@ -46,7 +44,6 @@ CONFIG = {  # host offset: (load/store word, reset value, write mask)
     R_GAINS: (LS_GAINS, 0x0206, 0x1F1F),
     R_DROP_EPOCHS: (LS_DROP_EPOCHS, 64, 0xFFFF),
     R_MIN_PAIRS: (LS_MIN_PAIRS, 32, 0xFFFFFFFF),
-    R_EFC_GAIN: (LS_EFC_GAIN, 0, 0xFFFFFFFF),
 }
 DEFAULT_AVAR_RESET = 0x1E3CE508
 
@@ -63,7 +60,7 @@ class EnsStateModel:
         self.reset()
 
     def reset(self):
-        self.globals = {LS_PHASE: 0, LS_DAC_DELTA: 0, LS_STATUS: 0, LS_SCRATCH0: 0,
+        self.globals = {LS_PHASE: 0, LS_DAC_LAST: 0, LS_STATUS: 0, LS_SCRATCH0: 0,
                         LS_SCRATCH1: 0}
         self.state = [[0] * 8 for _ in range(self.members)]
         self.state[0][W_WEIGHT] = WEIGHT_ONE
@@ -100,10 +97,7 @@ class EnsStateModel:
             return self.globals[addr]
         for offset, (word, _, _) in CONFIG.items():
             if addr == word:
-                value = self.config[offset]
-                if addr == LS_EFC_GAIN and value >> 31:
-                    value |= MASK64 ^ 0xFFFFFFFF
-                return value
+                return self.config[offset]
         if addr == LS_CHECK:
             return self.check_sum
         if 0x210 <= addr < 0x210 + 16 * self.members:

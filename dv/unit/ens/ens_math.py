@@ -45,7 +45,7 @@ class EnsembleReference:
     members' Allan variances at the epoch interval."""
 
     def __init__(self, interval_us, cap=ONE, ksigma2=6400, kf=6, kr=2, drop_epochs=64,
-                 min_pairs=32, efc_gain=0, default_avar=(1e-20, 1e-20)):
+                 min_pairs=32, efc_gain=0, dac_base=0, default_avar=(1e-20, 1e-20)):
         self.tau0 = interval_us * 1000.0
         self.cap = cap
         self.k2 = ksigma2 / 256.0
@@ -53,7 +53,8 @@ class EnsembleReference:
         self.kr = kr
         self.drop_epochs = drop_epochs
         self.min_pairs = min_pairs
-        self.efc_gain = efc_gain
+        self.efc_gain = efc_gain  # fractional frequency per DAC LSB, 2^-64
+        self.dac_last = dac_base
         self.default_avar = list(default_avar)
         self.x0 = 0.0
         self.freq = [0.0, 0.0]
@@ -65,11 +66,12 @@ class EnsembleReference:
         self.drops = [0, 0]
         self.coast = False
 
-    def epoch(self, x_ag, x_bg, x_ab, validity, avar, pairs, dac_delta=0):
+    def epoch(self, x_ag, x_bg, x_ab, validity, avar, pairs, dac_prev=0):
         valid_ag, valid_bg, valid_ab = (validity & 1, validity >> 1 & 1, validity >> 2 & 1)
 
-        # feed-forward of the last DAC change
-        step = dac_delta * self.efc_gain * 2.0**-56 * self.tau0
+        # feed-forward of the DAC changes since the last epoch
+        step = (dac_prev - self.dac_last) * self.efc_gain * 2.0**-64 * self.tau0
+        self.dac_last = dac_prev
         self.freq[0] += step
         self.freq_gnss[0] += step
 
@@ -126,3 +128,7 @@ class EnsembleReference:
         elif self.ref_last is not None:
             self.ref_last += old_fb - delta0
         return x_ag - self.x0, stepped
+
+    def frequency_fraction(self):
+        """f_A as a fractional frequency in 2^-64 units, as handed to the servo."""
+        return self.freq[0] / self.tau0 * 2.0**64

@@ -4,7 +4,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from ens_bench import (CONFIG, LS_CHECK, LS_DAC_DELTA, LS_PHASE, LS_SCRATCH0, LS_SCRATCH1,
+from ens_bench import (CONFIG, LS_CHECK, LS_DAC_LAST, LS_PHASE, LS_SCRATCH0, LS_SCRATCH1,
                        LS_STATUS, R_CHECK_SUM, R_DEFAULT, R_DROPS, R_MEMBER, R_PHASE_HI,
                        R_PHASE_LO, R_STATUS, R_WEIGHT_ERRORS, W_DEFAULT, W_DROP, W_FLAGS,
                        W_WEIGHT, WEIGHT_ONE, EnsBench, member_word)
@@ -49,7 +49,7 @@ if not INJECT:
         await bench.ls_read(LS_CHECK)
         for epoch in range(40):
             await bench.tick()
-            for addr in (LS_PHASE, LS_DAC_DELTA, LS_STATUS, LS_SCRATCH0, LS_SCRATCH1):
+            for addr in (LS_PHASE, LS_DAC_LAST, LS_STATUS, LS_SCRATCH0, LS_SCRATCH1):
                 await bench.ls_write(addr, rng.getrandbits(64))
                 await bench.ls_read(addr)
             for j in range(bench.members):

@@ -1,0 +1,187 @@
+skd_ens ensemble
+================
+
+``skd_ens`` keeps an AT1 ensemble time of the oscillators A and B. The unit
+holds the member state and the configuration, pulses ``member_drop`` and
+checks the weight sum in hardware. The update itself runs in the sequencer,
+in the program section ``ens_epoch`` (``ucode/ens.s``), once per epoch after
+``avar_epoch``. The unit is written for ``N_MEMBERS`` members (2 here), so a
+third member adds a member block and a term in the program.
+
+We measure everything against A, the clock of the block. The state is the
+phase x0 of A against the ensemble time E (x0 = A - E) and, per member, a
+frequency f_j against E. The phase of member j against E is then
+x_j = X_j + x0, where X_j is its measured phase against A (X_A = 0,
+X_B = -x_AB), so all member phases agree with the measurements at every
+epoch, as in AT1.
+
+Formats
+-------
+
+========= ===================================== =========================
+quantity  unit of one LSB                       note
+========= ===================================== =========================
+x0        2^-32 ns, signed 64 bits              range +/-2.1 s
+f_j       2^-32 ns per epoch, signed 64 bits    the sequencer's frequency
+X_j       2^-32 ns, signed 64 bits              last reading of B
+V_j       2^-48 ns^2, unsigned 64 bits          at least 1
+w_j       2^-30, unsigned 31 bits               sum exactly 2^30
+========= ===================================== =========================
+
+The float64 model below uses ns and ns per epoch. The fixed-point update
+rounds each frequency step and each weighted product to its LSB, so the
+ensemble time of the program follows the model to far better than 1 ps over
+2,000 epochs (measured 0.004 ps, ``make unit-ens``).
+
+Epoch update
+------------
+
+Inputs per epoch: x_AG, x_BG and x_AB (ns) with their validity bits, the
+Allan variances of A and B at the epoch interval (level 0 of
+``skd_avar``) with the pair count N_0 of that level, the DAC code D in force
+from this epoch's tick, and the configuration. tau_0 is the interval in ns.
+The steps run in this order.
+
+#. Feed-forward. f_A and f_AG gain g (D - D_last) tau_0, where g is the EFC
+   gain per DAC LSB (fractional frequency) and D_last is the code of the
+   previous epoch. In the first epoch after reset D_last is D_base, the code
+   at which A runs free of steering, so the ensemble starts on A's own time.
+#. Drop countdown. Every nonzero drop count falls by one.
+#. Measurements. B is available when x_AB is valid and B's last reading
+   X_B,last is known. Then dX_B = X_B - X_B,last with X_B = -x_AB. The
+   prediction terms are g_A = f_A and g_B = f_B - dX_B.
+#. Variances. When N_0 >= max(MIN_PAIRS, 1), sigma^2_j is the level-0 result
+   of member j. Otherwise it is DEFAULT_AVAR_j. V_j = sigma^2_j tau_0^2.
+#. Active members. Member j is active when it is available and its drop
+   count is zero. A is always available.
+#. Weights, from the active set (below).
+#. Step test, only with both members active. With mu = sum_j w_j g_j / 2^30,
+   the prediction error of member j is e_j = g_j - mu, and member j is a
+   candidate when e_j^2 > k^2 V_j (k^2 = KSIGMA2 / 256). If there is a
+   candidate:
+
+   - While GNSS decides (x_AG and x_BG valid now, and both GNSS readings
+     of the last epoch valid), the innovations are
+     eta_j = (x_jG - x_jG,last) - f_jG, and only the member with the larger
+     |eta_j| is dropped (A on a tie).
+   - Otherwise every candidate is dropped.
+
+   A dropped member gets the drop count DROP_EPOCHS and is inactive from
+   this epoch on, and the weights are formed again.
+#. Ensemble phase. With at least one active member, dx0 = sum_j w_j g_j /
+   2^30. With none, the ensemble coasts on A's prediction, dx0 = f_A. Then
+   x0 += dx0.
+#. Frequencies. Member j uses the shift K = KR while its drop count is
+   nonzero (re-estimation) and KF otherwise.
+
+   - f_A += (dx0 - f_A) / 2^K
+   - f_B += (dX_B + dx0 - f_B) / 2^K, when B is available
+   - f_jG += ((x_jG - x_jG,last) - f_jG) / 2^K, when x_jG is valid now and
+     was valid in the last epoch
+
+#. Readings. X_B,last becomes X_B when x_AB is valid, and otherwise advances
+   by its prediction f_B - dx0 (with f_B before step 9) once it is known.
+   x_jG,last becomes x_jG, marked valid or not.
+#. Outputs for the servo: x_EG = x_AG - x0, and f_A (after step 9) as a
+   fractional frequency f_A / tau_0.
+
+Weights
+-------
+
+With n active members and their variances V_j:
+
+#. Raw weights w_j = floor(2^30 (1/V_j) / sum_i (1/V_i)) over the active
+   members, and 0 for the others. The program computes them to within 2 LSB,
+   and never above this sum.
+#. Cap c = max(CAP, ceil(2^30 / n)). A weight above c is set to c, and its
+   excess is shared among the other active members in proportion to their
+   weights, repeated until no weight is above c. With two members the other
+   one takes 2^30 - c.
+#. Remainder R = 2^30 - sum w_j. The largest weight still below c (the
+   lowest index on a tie) gets min(R, c - w_j), and so on until R = 0.
+
+A sole active member therefore has exactly 2^30. With no active member every
+weight is 0 (the coast).
+
+Weight-sum check
+----------------
+
+The program writes the weights to the member blocks and then writes CHECK.
+The unit copies the weights and drop states at that write, adds the weights
+one member per cycle, and at N_MEMBERS + 1 cycles after the write compares
+the sum with 2^30, or with 0 when every member is inactive (dropped or
+unavailable). A member that is inactive but holds a weight also fails. A
+failure sets the sticky error bit in STATUS and increments WEIGHT_ERRORS,
+and a bound checker asserts that the check never fails.
+
+Drops
+-----
+
+``member_drop`` pulses for one cycle, one cycle after the program writes a
+nonzero drop count to a member whose count was zero, and that member's drop
+counter increments. Counters saturate and clear on any write.
+
+Load/store map
+--------------
+
+Word addresses, 64-bit words, zero after reset unless stated. Reads of
+unlisted words return zero and writes to them are ignored.
+
+=============== ======== ==================================================
+word            access   content
+=============== ======== ==================================================
+0x200 PHASE     R/W      x0
+0x201 DAC_LAST  R/W      D_last, the DAC code of the last update
+0x202 GAINS     R        bits 4:0 KF, bits 12:8 KR (configuration in force)
+0x203 CAP       R        CAP
+0x204 KSIGMA2   R        k^2 in 2^-8
+0x205 DROPN     R        DROP_EPOCHS
+0x206 MINPAIRS  R        MIN_PAIRS
+0x208 CHECK     W        starts the weight-sum check
+0x208 CHECK     R        sum of the last check (2^30 after reset)
+0x209 STATUS    R/W      program status: bit 0 coast, bit 1 default
+                         variances, bit 2 GNSS decided a step, bit 3 a step
+                         was detected (this epoch)
+0x20A, 0x20B    R/W      program scratch (the program keeps I and 1/I)
+0x210 + 16 j    R/W      block of member j, below
+=============== ======== ==================================================
+
+======== ======== ============================================================
+block    access   content
+======== ======== ============================================================
+0        R/W      weight w_j (2^30 for A and 0 for B after reset)
+1        R/W      f_j
+2        R/W      f_jG, frequency against GNSS
+3        R/W      X_j,last (B only)
+4        R/W      x_jG,last (phase units)
+5        R/W      V_j in use
+6        R/W      drop count, 16 bits
+7        R/W      flags: bit 0 last reading known, bit 1 last GNSS reading
+                  valid, bit 2 unavailable this epoch, bit 3 stepped this epoch
+8        R        DEFAULT_AVAR_j in force
+======== ======== ============================================================
+
+Program section
+---------------
+
+``ens_epoch`` runs after ``avar_epoch`` with r32 to r35 loaded. It reads
+level 0 of ``skd_avar`` (result words 0x309 and 0x30A, pair count 0x406, and
+the interval 0x304) and the servo words g (0x101), D_base (0x104) and D in
+force (0x141). It leaves x_EG in r40 (phase units, rounded), its validity
+(x_AG valid) in r41, and f_A as a fraction (2^-64) in r42. It clobbers r1
+to r31 and r48 to r63.
+
+Configuration registers are shadowed and reach the program at the next tick
+(doc/regs/ens.rst).
+
+Limits
+------
+
+- x0 holds +/-2.1 s, so A may run unsteered against the ensemble for
+  about 6 years at 1e-8.
+- f_A in the 2^-32 ns per epoch format has a step of 2.3e-14 at a 10 us
+  interval, which is also the resolution of r42 there.
+- The program handles two members. The unit and the check handle
+  N_MEMBERS.
+- The step test is inactive with a single active member, because the
+  member's prediction error against itself is zero.
