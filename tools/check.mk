@@ -1,4 +1,3 @@
-# Presence and versions of the tools that the make targets call.
 .PHONY: tools-check
 
 tools-check:

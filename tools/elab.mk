@@ -1,4 +1,3 @@
-# Elaboration checks with gatesyn: no latch, loop, undriven or multiply driven net.
 GATESYN ?= gatesyn
 
 # Only "generated-by:" and "Note:" lines, and warnings waived in

@@ -1,4 +1,3 @@
-# Lint with Verilator and slang, and the file list check.
 LINT_LOG = $(BUILD)/lint
 
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --quiet rtl/lint/verilator.vlt

@@ -1,4 +1,3 @@
-# Simulation with Poppy (tests) and Verilator (coverage), both through cocotb.
 POPPY     ?= poppy
 VERILATOR ?= verilator
 TIMESCALE := 1ns/1ps
@@ -46,11 +45,13 @@ sim-run:
 	    $(RUN_DIR)/sim.log > $(RUN_DIR)/errors.txt
 
 # VERILATOR
+# The model is split into small files and compiled at -O1, because a large
+# unit otherwise spends minutes in one file at the default -Os.
 # Line coverage in Verilator also counts each branch of an if or case, which
 # verilator_coverage reports as branch coverage.
 VERILATOR_FLAGS = --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
     --top-module $(TOPLEVEL) --timescale $(TIMESCALE) --assert \
-    --coverage-line --coverage-user -x-assign unique -x-initial unique \
+    --coverage-line --coverage-user -x-assign unique -x-initial unique --output-split 4000 \
     -Wno-fatal \
     -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBDIR) -L$(COCOTB_LIBDIR) -lcocotbvpi_verilator"
 
@@ -59,7 +60,7 @@ cov-run:
 	@echo "$(RUN_NAME): building for coverage"
 	@if $(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(RUN_DIR)/obj $(SIM_SOURCES) \
 	        $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(RUN_DIR)/build.log 2>&1 && \
-	    $(MAKE) -s -j$(shell nproc) -C $(RUN_DIR)/obj -f Vtop.mk >> $(RUN_DIR)/build.log 2>&1; then \
+	    $(MAKE) -s -j$(shell nproc) -C $(RUN_DIR)/obj -f Vtop.mk OPT_FAST=-O1 >> $(RUN_DIR)/build.log 2>&1; then \
 	    $(COCOTB_ENV) timeout $(TIMEOUT) $(RUN_DIR)/obj/Vtop +verilator+seed+$(SEED) \
 	        +verilator+rand+reset+2 +verilator+coverage+file+$(RUN_DIR)/coverage.dat \
 	        > $(RUN_DIR)/sim.log 2>&1; echo $$? > $(RUN_DIR)/sim.rc; \
@@ -67,7 +68,11 @@ cov-run:
 	@sed -n 's/^\[\([0-9]*\)\] \(%Error: .*\)/\1 \2/p' $(RUN_DIR)/sim.log \
 	    > $(RUN_DIR)/errors.txt 2>/dev/null || true
 
+# Only points in the design's own files count. Checkers, testbench files and
+# macro models are dropped from the merged counts before the report.
 coverage-report:
-	@mkdir -p $(BUILD)/cov/annotated
-	@verilator_coverage --write $(BUILD)/cov/merged.dat $(wildcard $(BUILD)/cov/*/*/coverage.dat)
+	@rm -rf $(BUILD)/cov/annotated && mkdir -p $(BUILD)/cov/annotated
+	@verilator_coverage --write $(BUILD)/cov/all.dat $(wildcard $(BUILD)/cov/*/*/coverage.dat)
+	@LC_ALL=C grep -a -e '^#' -e $$'\x01f\x02rtl/' $(BUILD)/cov/all.dat \
+	    | LC_ALL=C grep -a -v $$'\x01f\x02rtl/macros/' > $(BUILD)/cov/merged.dat
 	@verilator_coverage --annotate $(BUILD)/cov/annotated $(BUILD)/cov/merged.dat
