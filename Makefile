@@ -1,4 +1,3 @@
-# Lint, test and build targets of the Skiddaw-GNSSDO block.
 SHELL        := bash
 BUILD        := build
 KNOWN_ISSUES := doc/known_issues.rst
@@ -51,8 +50,8 @@ test:
 coverage:
 	@rm -rf $(BUILD)/cov/*/*/counts $(BUILD)/cov/*/variants
 	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=cov
-	@$(PYTHON) dv/results.py total --dir $(BUILD)/cov $(SUITES)
 	+@$(MAKE) --no-print-directory coverage-report
+	@$(PYTHON) dv/results.py total --dir $(BUILD)/cov $(SUITES)
 
 # Each row of dv/mutants/mutants.rst is applied to its own copy of the tree.
 mutants:
