@@ -150,6 +150,8 @@ ens_feed:
         sub     gb, fb, dxb
 
         ; variances at the epoch interval, measured or default
+        ; V = sigma^2 I^2 in 2^-48 ns^2 from the binary32 words: mantissa m and
+        ; exponent e give V = m * inorm_h * 2^(e - 70 - ishift), at least 1.
         max     r29, r29, r0
         li      r3, 1
         nop     2
@@ -161,25 +163,45 @@ ens_feed:
         ori     status, status, 2
         ld      r1, EN_A+EN_DEFAULT
         ld      r20, EN_B+EN_DEFAULT
-        nop     3
-        br      ens_variance
+        li      r7, 0x800000
+        br      ens_variance_words
 ens_measured:
-        ld      r1, EN_AV_TAU0+1
-        ld      r20, EN_AV_TAU0+2
-        nop     3
+        ld      r1, EN_AV_TAU0+1        ; A in the high half
+        ld      r20, EN_AV_TAU0+2       ; B in the low half
+        li      r7, 0x800000
+        nop     2
         shr     r1, r1, 32
-ens_variance:
-        nop     2
-        call    ens_var
-        mov     va, r1
-        li      r3, -1
-        nop     2
-        shr     r3, r3, 32
-        nop     2
-        and     r1, r20, r3
-        nop     2
-        call    ens_var
-        mov     vb, r1
+ens_variance_words:
+        nop     1
+        shr     r3, r20, 23
+        andi    r20, r20, 0x7FFFFF
+        shr     r2, r1, 23
+        andi    r3, r3, 255             ; exponents
+        andi    r1, r1, 0x7FFFFF
+        or      r20, r20, r7            ; mantissas with the leading one
+        andi    r2, r2, 255
+        or      r1, r1, r7
+        addi    r3, r3, -70
+        mul     r20, r20.lu, inorm.hu
+        addi    r2, r2, -70
+        mul     r1, r1.lu, inorm.hu
+        sub     r3, r3, ishift          ; shift of B
+        sub     r2, r2, ishift          ; shift of A
+        li      r7, 1
+        sub     r5, r0, r3
+        sub     r4, r0, r2
+        max     r3, r3, r0
+        max     r5, r5, r0
+        max     r2, r2, r0
+        max     r4, r4, r0
+        shlsv   r20, r20, r3            ; left by the positive part, saturated
+        shlsv   r1, r1, r2
+        nop     1
+        shrv    r20, r20, r5            ; right by the negative part
+        shrv    r1, r1, r4
+        nop     1
+        max     vb, r20, r7
+        max     va, r1, r7
         nop     2
         st      va, EN_A+EN_VARIANCE
         st      vb, EN_B+EN_VARIANCE
@@ -278,46 +300,60 @@ ens_phase:
         sltu    r6, r0, dropb
         add     x0, x0, r20
         andi    r4, r4, 31              ; KR
+        sub     r5, r0, r5              ; all ones while dropped
+        sub     r6, r0, r6
 
         ; filter shift and rounding of each member, KR while dropped
-        mov     r48, r3
-        mov     r49, r3
-        nop     1
-        beqz    r5, ens_gain_a
-        mov     r48, r4
-ens_gain_a:
-        nop     2
-        beqz    r6, ens_gain_b
-        mov     r49, r4
-ens_gain_b:
+        sub     r7, r4, r3
+        add     r1, dxb, r20            ; dX_B + dx0
+        sub     r31, r20, fa            ; A against the ensemble
+        and     r48, r7, r5
+        and     r49, r7, r6
+        sub     r2, r1, fb
+        add     r48, r48, r3            ; shift of A
+        add     r49, r49, r3            ; shift of B
         li      r28, 1
-        nop     2
+        sub     r1, r32, galast         ; GNSS readings
+        sub     r7, r33, gblast
         shlv    r29, r28, r48
         shlv    r30, r28, r49
-        nop     2
-        shr     r29, r29, 1
-        shr     r30, r30, 1
+        shl     r1, r1, 16
+        shl     r7, r7, 16
+        shr     r29, r29, 1             ; rounding of A
+        shr     r30, r30, 1             ; rounding of B
+        sub     r1, r1, fga
+        sub     r7, r7, fgb
 
-        ; frequencies against the ensemble, rounded
-        sub     r1, r20, fa
-        mov     r62, fb                 ; f_B before its update
-        nop     1
-        adds    r1, r1, r29
-        nop     2
+        ; Updates are masked off where their inputs are missing. They use
+        ; wrapping arithmetic, so that a masked one sets no saturation flag.
+        andi    r3, r35, 1              ; x_AG valid now and last epoch
+        andi    r4, flaga, 2
+        shr     r5, r35, 1
+        andi    r6, flagb, 2
+        add     r31, r31, r29
+        add     r2, r2, r30
+        add     r1, r1, r29
+        add     r7, r7, r30
+        shr     r4, r4, 1
+        andi    r5, r5, 1
+        shr     r6, r6, 1
+        sarv    r31, r31, r48
+        sarv    r2, r2, r49
         sarv    r1, r1, r48
-        nop     2
-        add     fa, fa, r1
-        beqz    availb, ens_freq_b_done
-        add     r1, dxb, r20
-        nop     2
-        sub     r1, r1, fb
-        nop     2
-        adds    r1, r1, r30
-        nop     2
-        sarv    r1, r1, r49
-        nop     2
-        add     fb, fb, r1
-ens_freq_b_done:
+        sarv    r7, r7, r49
+        and     r3, r3, r4
+        and     r5, r5, r6
+        sub     r4, r0, availb
+        sub     r3, r0, r3
+        sub     r5, r0, r5
+        and     r2, r2, r4
+        and     r1, r1, r3
+        and     r7, r7, r5
+        add     fa, fa, r31
+        mov     r62, fb                 ; f_B before its update
+        add     fga, fga, r1
+        add     fgb, fgb, r7
+        add     fb, fb, r2
 
         ; B's last reading, measured or predicted
         andi    r1, r35, 4
@@ -325,48 +361,12 @@ ens_freq_b_done:
         sub     r62, r62, r20
         nop     1
         bnez    r1, ens_ref_measured
-        beqz    r2, ens_ref_done
+        beqz    r2, ens_gnss_b_done
         add     xlast, xlast, r62
-        br      ens_ref_done
+        br      ens_gnss_b_done
 ens_ref_measured:
         mov     xlast, xb
         ori     flagb, flagb, 1
-ens_ref_done:
-
-        ; frequencies against GNSS
-        andi    r1, r35, 1
-        andi    r2, flaga, 2
-        nop     2
-        beqz    r1, ens_gnss_a_done
-        beqz    r2, ens_gnss_a_done
-        sub     r1, r32, galast
-        nop     2
-        shls    r1, r1, 16
-        nop     2
-        subs    r1, r1, fga
-        nop     2
-        adds    r1, r1, r29
-        nop     2
-        sarv    r1, r1, r48
-        nop     2
-        add     fga, fga, r1
-ens_gnss_a_done:
-        andi    r1, r35, 2
-        andi    r2, flagb, 2
-        nop     2
-        beqz    r1, ens_gnss_b_done
-        beqz    r2, ens_gnss_b_done
-        sub     r1, r33, gblast
-        nop     2
-        shls    r1, r1, 16
-        nop     2
-        subs    r1, r1, fgb
-        nop     2
-        adds    r1, r1, r30
-        nop     2
-        sarv    r1, r1, r49
-        nop     2
-        add     fgb, fgb, r1
 ens_gnss_b_done:
 
         ; flags: reading known, GNSS reading valid, unavailable, stepped
@@ -437,42 +437,6 @@ ens_recip_known:
         nop     2
         call    mulhi
         mov     r42, r1
-        nop     2
-        ret
-
-; VARIANCE IN PHASE UNITS
-; r1 = binary32 Allan variance. Returns r1 = sigma^2 tau0^2 in 2^-48 ns^2,
-; at least 1, using inorm and ishift of I^2.
-ens_var:
-        shr     r2, r1, 23
-        li      r4, 1
-        andi    r1, r1, 0x7FFFFF
-        andi    r2, r2, 255
-        shl     r4, r4, 23
-        nop     2
-        or      r1, r1, r4              ; mantissa with its leading one
-        beqz    r2, ens_var_tiny
-        addi    r3, r2, -70
-        nop     1
-        mul     r1, r1.lu, inorm.hu
-        sub     r3, r3, ishift          ; E - 70 - shift of I^2
-        nop     2
-        sub     r5, r0, r3
-        nop     1
-        bltz    r3, ens_var_right
-        shlsv   r1, r1, r3
-        br      ens_var_done
-ens_var_right:
-        shrv    r1, r1, r5
-        nop     2
-ens_var_done:
-        li      r4, 1
-        nop     2
-        max     r1, r1, r4
-        nop     2
-        ret
-ens_var_tiny:
-        li      r1, 1
         nop     2
         ret
 

@@ -161,8 +161,8 @@ block word   access   content
                       zero when that sample is invalid
 11 to 13     R        sample 2 m_k before the next slot, likewise
 16 to 18     W        new sample of series 0 to 2, while the level is open
-24 to 27     W        result words: {BG, AG}, {A, AB}, {G, B} (low half
-                      first) and N at the finalize
+24 to 27     W        result words: AG in bits 31:0 and BG in bits 63:32,
+                      then AB and A, then B and G, then N
 ============ ======== ======================================================
 
 The new-sample write replaces the sample 16 back, which is the 2 m_k sample
@@ -179,10 +179,12 @@ the due levels 0 to K in order, and finalizes level 0 and the level in
 rotation. It keeps I and 1/I^2 in the scratch words and recomputes them only
 when ``interval_us`` changes.
 
-Its worst run is 1,020 cycles for the updates of 17 levels (60 cycles a
-level) plus the two finalizes, measured on the sequencer's instruction-level
-model and on the RTL in ``make unit-avar`` (the test logs the worst program
-length of each run).
+The update of a level takes 60 cycles (1,020 for all 17 levels), and the
+two finalizes with their hats take about 580 cycles together, so the section
+runs at most about 1,630 cycles, in the epochs where all 17 levels are due.
+This exceeds the 1,320 cycles that the plan gives the Allan work (see Limits).
+The figures come from the sequencer's instruction-level model, and ``make
+unit-avar`` logs the worst run of every RTL test.
 
 Hazards and collisions
 ----------------------
@@ -199,3 +201,7 @@ Limits
 - |d| is clamped at 2^32 - 1 in units of 2^-16 ns (65.5 us).
 - N is a 64-bit count, and the sums cannot overflow below 2^64 pairs.
 - The estimate is cumulative since the last restart.
+- The section needs about 310 cycles more than its share of the epoch
+  budget. With the ensemble and the servo the whole program stays below
+  3,000 cycles (about 2,830 in the worst epoch, estimated from the
+  instruction-level model and the RTL run of the statistics harness).

@@ -169,7 +169,8 @@ level 0 of ``skd_avar`` (result words 0x309 and 0x30A, pair count 0x406, and
 the interval 0x304) and the servo words g (0x101), D_base (0x104) and D in
 force (0x141). It leaves x_EG in r40 (phase units, rounded), its validity
 (x_AG valid) in r41, and f_A as a fraction (2^-64) in r42. It clobbers r1
-to r31 and r48 to r63.
+to r31 and r48 to r63. It runs at most about 620 cycles (typically 360),
+measured on the sequencer's instruction-level model.
 
 Configuration registers are shadowed and reach the program at the next tick
 (doc/regs/ens.rst).
@@ -185,3 +186,15 @@ Limits
   N_MEMBERS.
 - The step test is inactive with a single active member, because the
   member's prediction error against itself is zero.
+- The section needs about twice the 300 cycles that the plan gives it.
+- The step test cannot tell which member stepped while GNSS noise swamps
+  the step (2 ns of GNSS jitter at 10 us against a step of 10 ps per
+  epoch, for example), so it then blames a member at random.
+- A member whose hat variance is clamped to the floor gets a k-sigma
+  threshold near zero, so ordinary noise trips the step test and GNSS then
+  blames the noisier member. FLOOR (doc/regs/avar.rst) must therefore be set
+  near the smallest variance the oscillators really have, and MIN_PAIRS high
+  enough that the first measured variances are not far too small.
+- Each member starts with f_j = 0. A member whose true frequency against the
+  ensemble is far from zero fails the step test in its first epochs and is
+  dropped and re-estimated once, which is the intended recovery.

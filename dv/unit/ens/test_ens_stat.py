@@ -1,0 +1,117 @@
+import os
+import sys
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "avar"))
+from avar_math import FINE_PER_NS, aging, f32_bits, to_fine, white_fm, white_pm  # noqa: E402
+from ens_math import ONE, EnsembleReference  # noqa: E402
+from stat_bench import WINDOW_AVAR, WINDOW_ENS, StatBench  # noqa: E402
+from testbench import start_watchdog  # noqa: E402
+
+# CI runs short; make unit-ens VARIANTS=long runs the specification's 2,000
+# epochs.
+EPOCHS = int(os.environ.get("ENS_EPOCHS", "160"))
+LIMIT_NS = 1e-3  # ensemble time against the model
+GAIN = int(1e-12 * 2**64)  # EFC gain per DAC LSB
+DAC_BASE = 500000
+
+
+def signed64(value):
+    return value - (1 << 64) if value >> 63 else value
+
+
+async def ensemble_state(bench):
+    low = await bench.reg(WINDOW_ENS, 0x024)
+    high = await bench.reg(WINDOW_ENS, 0x028)
+    weights = [await bench.reg(WINDOW_ENS, 0x100 + 32 * j) for j in range(2)]
+    drops = [await bench.reg(WINDOW_ENS, 0x10C + 32 * j) for j in range(2)]
+    return signed64(low | high << 32) / 2**32, weights, drops
+
+
+async def count_pulses(signal, counts):
+    while True:
+        await RisingEdge(signal)
+        counts.append(1)
+
+
+async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32):
+    bench = StatBench(dut, interval_us)
+    await bench.start(gain=GAIN, dac_base=DAC_BASE)
+    await bench.reg(WINDOW_ENS, 0x000, cap)
+    await bench.reg(WINDOW_ENS, 0x010, min_pairs)
+    if floor is not None:
+        await bench.reg(WINDOW_AVAR, 0x008, f32_bits(floor))
+    reference = EnsembleReference(interval_us, cap=cap, efc_gain=GAIN, dac_base=DAC_BASE,
+                                  min_pairs=min_pairs)
+    rng = np.random.default_rng(77)
+    x_ag, x_bg, x_ab = sources
+    dac = DAC_BASE
+    drops = []
+    worst = 0.0
+    pulses = []
+    cocotb.start_soon(count_pulses(dut.member_drop, pulses))
+    for epoch in range(len(x_ag)):
+        if epoch % 37 == 20:
+            dac += int(rng.integers(-400, 400))
+        fine = to_fine([x_ag[epoch], x_bg[epoch], x_ab[epoch]])
+        await bench.epoch(fine, 7, dac_prev=dac)
+        words = [await bench.reg(WINDOW_AVAR, 0x100 + 4 * j) for j in (3, 4, 6)]
+        sigma2 = [np.frombuffer(np.uint32(w).tobytes(), np.float32)[0] for w in words[:2]]
+        reference.epoch(*[f / FINE_PER_NS for f in fine], 7, [float(s) for s in sigma2],
+                        words[2], dac)
+        phase, weights, drop = await ensemble_state(bench)
+        error = abs(phase - reference.x0)
+        worst = max(worst, error)
+        assert error < LIMIT_NS, f"epoch {epoch}: ensemble {phase:.6f} ns, model {reference.x0:.6f}"
+        assert sum(weights) == ONE, f"epoch {epoch}: weights {weights}"
+        assert await bench.reg(WINDOW_ENS, 0x018) >> 16 & 1 == 0, "weight-sum error flagged"
+        assert drop == reference.drop, f"epoch {epoch}: drops {drop}, model {reference.drop}"
+        for got, want in zip(weights, reference.w):
+            assert abs(got - want) <= 4, f"epoch {epoch}: weights {weights}, model {reference.w}"
+        drops.append((weights, drop))
+    dut._log.info("%d epochs: worst ensemble time error %.3g ps, worst program %d cycles",
+                  len(x_ag), worst * 1e3, max(bench.cycles))
+    return bench, drops, len(pulses)
+
+
+@cocotb.test()
+async def ensemble_at_10us(dut):
+    """Ensemble time against the model at 10 us, with DAC steering fed forward."""
+    start_watchdog(dut.clk, EPOCHS * 4000 + 10000)
+    rng = np.random.default_rng(11)
+    tau0 = 1e4
+    gnss = white_pm(rng, EPOCHS, 2.0)
+    a = white_fm(rng, EPOCHS, tau0, 1e-9)
+    b = white_fm(rng, EPOCHS, tau0, 2e-9) + aging(EPOCHS, tau0, 0.0, 3e-9)
+    await run(dut, 10, ONE, (a - gnss, b - gnss, a - b))
+
+
+@cocotb.test()
+async def step_in_b_with_cap(dut):
+    """Cap 0.7: B steps in frequency, only B is dropped and A then holds 2^30."""
+    start_watchdog(dut.clk, EPOCHS * 4000 + 10000)
+    rng = np.random.default_rng(12)
+    tau0 = 1e9
+    step_at = EPOCHS // 2
+    n = np.arange(EPOCHS)
+    gnss = white_pm(rng, EPOCHS, 0.05)
+    a = white_fm(rng, EPOCHS, tau0, 5e-11)
+    b = white_fm(rng, EPOCHS, tau0, 2e-10)
+    b = b + np.where(n > step_at, (n - step_at) * 1e-8 * tau0, 0.0)
+    cap = int(0.7 * ONE)
+    # The floor sits near A's own variance. At the default floor A's hat
+    # estimate clamps to 2^-100, its threshold collapses, and ordinary noise
+    # trips the step test (a known limit, see the ensemble notes).
+    bench, history, pulses = await run(dut, 1000000, cap, (a - gnss, b - gnss, a - b),
+                                       floor=1e-21, min_pairs=64)
+    # capped before the step, B alone dropped after it, A then exactly 2^30
+    weights, drop = history[step_at - 1]
+    assert weights[0] == cap and drop == [0, 0], f"before the step: {weights} {drop}"
+    weights, drop = history[step_at + 2]
+    assert weights == [ONE, 0] and drop[0] == 0 and drop[1] > 0, f"after: {weights} {drop}"
+    assert pulses == 1, f"{pulses} member_drop pulses"
+    assert await bench.reg(WINDOW_ENS, 0x060) == 0
+    assert await bench.reg(WINDOW_ENS, 0x064) == 1
