@@ -23,5 +23,6 @@ bind skd_csr skd_csr_checker u_skd_csr_checker (
     .stream_read_pending(u_stream.read_pending_reg),
     .stream_out_ready   (u_stream.out_s_ready),
     .irq_events         (irq_events),
-    .irq_status         (irq_status_reg)
+    .irq_status         (irq_status_reg),
+    .irq                (irq)
 );

@@ -23,7 +23,8 @@ module skd_csr_checker (
     input logic        stream_read_pending,
     input logic        stream_out_ready,
     input logic [15:0] irq_events,
-    input logic [15:0] irq_status
+    input logic [15:0] irq_status,
+    input logic        irq
 );
 
   // RESET
@@ -58,6 +59,9 @@ module skd_csr_checker (
   // STREAM OUTPUT STAGE NEVER REFUSES A READ WORD
   a_out_room : assert property (
     @(posedge clk) disable iff (rst) stream_read_pending |-> stream_out_ready);
+
+  // INTERRUPT LINE IS LOW IN RESET
+  a_irq_reset : assert property (@(posedge clk) rst |=> !irq);
 
   // INTERRUPT STATUS IS STICKY
   a_irq_set : assert property (

@@ -178,6 +178,11 @@ async def test_access_first_cycle_after_reset(dut):
 async def test_local_registers(dut):
     host, _ = await start(dut, seed=2)
     assert await host.read(0x000) == (BLOCK_ID, OKAY)
+    # reset values
+    for offset, value in ((0x00C, 0), (0x010, 0), (0x014, 0), (0x018, 0), (0x020, 1),
+                          (0x024, 0), (0x028, 0), (0x02C, 0)):
+        assert await host.read(offset) == (value, OKAY), f"reset value at {offset:#x}"
+    assert int(dut.irq.value) == 0
     build, resp = await host.read(0x008)
     assert resp == OKAY and build == (11 << 16) | (2 << 8) | 4
     for value in (0xDEADBEEF, 0x00000000, 0x12345678):
