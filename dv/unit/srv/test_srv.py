@@ -235,6 +235,11 @@ async def test_registers(dut):
     bench = await make_bench(dut)
     await bench.write(WINDOW_SRV, REG_LOOP, 0x0507)
     assert await bench.read(WINDOW_SRV, REG_LOOP) == 0x0507
+    for low, high in ((0x89ABCDEF, 0xFFFF), (0x00000001, 0x0000), (0xFFFFFFFF, 0x8001)):
+        await bench.write(WINDOW_SRV, REG_SLEW_BOUND_LOW, low)
+        await bench.write(WINDOW_SRV, REG_SLEW_BOUND_HIGH, 0xFFFF0000 | high)
+        assert await bench.read(WINDOW_SRV, REG_SLEW_BOUND_LOW) == low
+        assert await bench.read(WINDOW_SRV, REG_SLEW_BOUND_HIGH) == high
     await bench.write(WINDOW_SRV, REG_CTRL, 1)
     assert int(dut.loop_rate_enable.value) == 0, "enable before the tick"
     await bench.tick()
