@@ -571,6 +571,10 @@ async def registers_and_errors(dut):
     bench = DnlBench(dut)
     await bench.start()
     assert await bench.read(CAL_CONFIG) == 16 | (1 << 16)
+    all_channels = (1 << bench.n_ch) - 1
+    for offset, value in ((ERROR, 0), (CALIBRATING, 0), (BUILDING, 0), (CALIBRATED, 0),
+                          (UNCAL, all_channels), (BANK, 0), (TABLE_CHANNEL, 0), (TABLE_CODE, 0)):
+        assert await bench.read(offset) == value, f"reset value at {offset:#x}"
     await bench.read(0x3FC, expect_err=1)
     await bench.read(0x002, expect_err=1)
     await bench.read(HIT_COUNT + 4 * bench.n_ch, expect_err=1)
