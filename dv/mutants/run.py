@@ -1,9 +1,13 @@
+import os
 import re
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 TABLE = Path(__file__).with_name("mutants.rst")
+WAIVERS = Path(__file__).with_name("waivers.rst")
+MAX_WAIVED = 2
 WORK = Path("build/mutants")
 FIELDS = ["kind", "place", "operator", "old", "new", "test"]
 
@@ -31,7 +35,7 @@ def copy_tree(destination):
 
 def run_test(tree, test):
     target, _, testcase = test.partition(":")
-    command = ["make", "--no-print-directory", "-j4", target]
+    command = ["make", "--no-print-directory", target]
     if testcase:
         command.append(f"TESTCASE={testcase}")
     with open(tree / "mutant.log", "w") as log:
@@ -55,34 +59,50 @@ def main():
         return 1
 
     # The unmutated tree must pass each test, or a failure proves nothing.
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
+    jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1))
+    tests = sorted({row["test"] for row in rows})
+
+    def run_baseline(test):
         tree = WORK / ("baseline-" + test.replace(":", "-"))
         copy_tree(tree)
-        baseline[test] = run_test(tree, test)[0] == "passed"
+        return run_test(tree, test)[0] == "passed"
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline = dict(zip(tests, pool.map(run_baseline, tests)))
+    for test in tests:
         print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS'}")
 
-    tally = {"killed": 0, "survived": 0, "not run": 0}
-    for row in rows:
-        status, detail = "not run", "baseline fails"
-        if baseline[row["test"]]:
-            tree = WORK / row["name"]
-            copy_tree(tree)
-            path, line = row["place"].rsplit(":", 1)
-            source = (tree / path).read_text().splitlines(keepends=True) if (tree / path).exists() else []
-            number = int(line) - 1
-            if number < len(source) and source[number].split("//")[0].strip() == row["old"]:
-                indent = source[number][:len(source[number]) - len(source[number].lstrip())]
-                source[number] = indent + row["new"] + "\n"
-                (tree / path).write_text("".join(source))
-                status, detail = run_test(tree, row["test"])
-                status = "survived" if status == "passed" else status
-            else:
-                detail = "line gone"
+    def run_row(row):
+        if not baseline[row["test"]]:
+            return "not run", "baseline fails"
+        tree = WORK / row["name"]
+        copy_tree(tree)
+        path, line = row["place"].rsplit(":", 1)
+        source = (tree / path).read_text().splitlines(keepends=True) if (tree / path).exists() else []
+        number = int(line) - 1
+        if number < len(source) and source[number].split("//")[0].strip() == row["old"]:
+            indent = source[number][:len(source[number]) - len(source[number].lstrip())]
+            source[number] = indent + row["new"] + "\n"
+            (tree / path).write_text("".join(source))
+            status, detail = run_test(tree, row["test"])
+            return ("survived" if status == "passed" else status), detail
+        return "not run", "line gone"
+
+    waived = set(re.findall(r"^   \* - (M\d+)$", WAIVERS.read_text(), re.MULTILINE))
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} waivers, at most {MAX_WAIVED} are allowed")
+        return 1
+    tally = {"killed": 0, "survived": 0, "waived": 0, "not run": 0}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(run_row, rows))
+    for row, (status, detail) in zip(rows, outcomes):
+        if status == "survived" and row["name"] in waived:
+            status, detail = "waived", "equivalent, see waivers.rst"
         tally[status] += 1
         print(f"{row['name']} {row['place']} {row['operator']}: {status} {detail}".rstrip())
-    print(f"{tally['killed']} killed, {tally['survived']} survived, {tally['not run']} not run")
-    return 0 if tally["killed"] == len(rows) else 1
+    print(f"{tally['killed']} killed, {tally['survived']} survived, {tally['waived']} waived, "
+          f"{tally['not run']} not run")
+    return 0 if tally["killed"] + tally["waived"] == len(rows) else 1
 
 
 if __name__ == "__main__":
