@@ -79,8 +79,12 @@ def main():
         copy_tree(tree)
         path, line = row["place"].rsplit(":", 1)
         source = (tree / path).read_text().splitlines(keepends=True) if (tree / path).exists() else []
-        number = int(line) - 1
-        if number < len(source) and source[number].split("//")[0].strip() == row["old"]:
+        # Edits above the drawn line move it, so the line is found again by
+        # its text, nearest to where it was drawn.
+        matches = [index for index, text in enumerate(source)
+                   if text.split("//")[0].strip() == row["old"]]
+        number = min(matches, key=lambda index: abs(index - (int(line) - 1))) if matches else -1
+        if matches:
             indent = source[number][:len(source[number]) - len(source[number].lstrip())]
             source[number] = indent + row["new"] + "\n"
             (tree / path).write_text("".join(source))
