@@ -128,8 +128,38 @@ module skd_avar #(
   wire [4:0] ls_level_field = s_ls_addr[9:5];
   assign ls_level = ls_level_field[LEVEL_W-1:0];
   wire ls_in_level = (s_ls_addr[11:10] == LS_LEVEL_PAGE) && ({27'd0, ls_level_field} < N_TAU);
-  wire ls_level_due = ls_in_level && due[ls_level] && !committed[ls_level];
-  wire ls_pair_ok = ls_in_level && pair_ok[ls_level];
+
+  reg [N_TAU*8-1:0] sum_written_reg;
+
+  // PER-LEVEL SELECTION
+  // The level field can name a level past N_TAU, so every per-level flag is
+  // picked by an explicit compare rather than by an index.
+  reg level_open;
+  reg level_pair_ok;
+  reg [3:0] level_pointer;
+  reg [15:0] level_slots;
+  reg [7:0] level_sums_written;
+  integer select_index;
+
+  always @(*) begin
+    level_open         = 1'b0;
+    level_pair_ok      = 1'b0;
+    level_pointer      = 4'd0;
+    level_slots        = 16'd0;
+    level_sums_written = 8'd0;
+    for (select_index = 0; select_index < N_TAU; select_index = select_index + 1) begin
+      if ({27'd0, ls_level_field} == select_index) begin
+        level_open         = due[select_index] & ~committed[select_index];
+        level_pair_ok      = pair_ok[select_index];
+        level_pointer      = pointers[4*select_index+:4];
+        level_slots        = slot_valid[16*select_index+:16];
+        level_sums_written = sum_written_reg[8*select_index+:8];
+      end
+    end
+  end
+
+  wire ls_level_due = ls_in_level && level_open;
+  wire ls_pair_ok = ls_in_level && level_pair_ok;
 
   wire ls_sum_word = ls_in_level && (ls_word <= W_PAIRS);
   wire ls_lag1_word = ls_in_level && (ls_word >= W_LAG1) && (ls_word < W_LAG1 + SERIES);
@@ -140,7 +170,6 @@ module skd_avar #(
   assign commit = ls_wr && ls_in_level && (ls_word == W_COMMIT);
 
   // ring slot of the access: the next slot, or m_k or 2 m_k before it
-  wire [3:0] level_pointer = pointers[4*ls_level+:4];
   wire [3:0] level_lag = (ls_level_field >= 5'd3) ? 4'd8 : (4'd1 << ls_level_field[1:0]);
   reg  [3:0] ls_slot;
   reg  [1:0] ls_series;
@@ -162,7 +191,7 @@ module skd_avar #(
   wire [6:0] ring_index = {1'b0, ls_level_field, 1'b0} + {2'b00, ls_level_field} + {5'd0, ls_series};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SAMPLE_ADDR_W-1:0] sample_addr = {ring_index[RING_W-1:0], ls_slot};
-  wire slot_is_valid = slot_valid[16*ls_level+ls_slot];
+  wire slot_is_valid = level_slots[ls_slot];
 
   // SAMPLE RING
   wire sample_read = ls_rd && (ls_lag1_word || ls_lag2_word);
@@ -189,8 +218,7 @@ module skd_avar #(
   wire sum_write = ls_wr && ls_sum_word && ls_pair_ok;
   wire [SUM_ADDR_W-1:0] sum_addr = {ls_level, ls_word[2:0]};
   wire [DATA_W-1:0] sum_rdata;
-  reg [N_TAU*8-1:0] sum_written_reg;
-  wire sum_is_written = sum_written_reg[sum_addr];
+  wire sum_is_written = level_sums_written[ls_word[2:0]];
 
   skd_ram_1rw #(
       .DEPTH (SUM_DEPTH),
@@ -208,8 +236,12 @@ module skd_avar #(
   always @(posedge clk) begin
     if (rst || restart_now) begin
       sum_written_reg <= {N_TAU * 8{1'b0}};
-    end else if (sum_write) begin
-      sum_written_reg[sum_addr] <= 1'b1;
+    end else begin
+      for (select_index = 0; select_index < N_TAU; select_index = select_index + 1) begin
+        if (sum_write && {27'd0, ls_level_field} == select_index) begin
+          sum_written_reg[8*select_index+:8] <= level_sums_written | (8'd1 << ls_word[2:0]);
+        end
+      end
     end
   end
 
@@ -247,7 +279,13 @@ module skd_avar #(
         tau0_reg[word_index] <= {DATA_W{1'b0}};
       end
     end else if (result_write) begin
-      result_written_reg[result_wr_addr] <= 1'b1;
+      for (
+          select_index = 0; select_index < RESULT_WORDS * N_TAU; select_index = select_index + 1
+      ) begin
+        if ({{(32 - RESULT_ADDR_W) {1'b0}}, result_wr_addr} == select_index) begin
+          result_written_reg[select_index] <= 1'b1;
+        end
+      end
       if (ls_level_field == 5'd0) begin
         tau0_reg[ls_word[1:0]] <= s_ls_wdata;
       end

@@ -78,6 +78,20 @@ module skd_avar_host #(
   wire decode = (state_reg == ST_DECODE);
   wire read_result = decode && in_results && !write_reg && !collide;
 
+  // written flag of the word, picked by compare because rd_addr can pass
+  // the last level
+  reg rd_written;
+  integer word_index;
+
+  always @(*) begin
+    rd_written = 1'b0;
+    for (word_index = 0; word_index < 4 * N_TAU; word_index = word_index + 1) begin
+      if ({{(32 - RESULT_ADDR_W) {1'b0}}, rd_addr} == word_index) begin
+        rd_written = result_written[word_index];
+      end
+    end
+  end
+
   assign result_rd_en   = read_result;
   assign result_rd_addr = rd_addr;
 
@@ -167,7 +181,7 @@ module skd_avar_host #(
       end
       if (read_result) begin
         half_reg    <= addr_reg[2];
-        written_reg <= result_written[rd_addr];
+        written_reg <= rd_written;
       end
       if (decode && in_results && write_reg) begin
         s_reg_ack <= 1'b1;

@@ -50,6 +50,7 @@ module skd_avar_sched #(
     integer bit_index;
     reg zero;
     begin
+      due_of = {N_TAU{1'b0}};
       for (level = 0; level < N_TAU; level = level + 1) begin
         zero = 1'b1;
         for (bit_index = 0; bit_index < EPOCH_W; bit_index = bit_index + 1) begin
@@ -86,8 +87,10 @@ module skd_avar_sched #(
     committed_next = committed_reg;
     rotate_next    = rotate_reg;
     last_due_next  = last_due_reg;
-    if (commit && {{(32 - LEVEL_W) {1'b0}}, commit_level} < N_TAU) begin
-      committed_next[commit_level] = due_reg[commit_level] | committed_reg[commit_level];
+    for (level_index = 0; level_index < N_TAU; level_index = level_index + 1) begin
+      if (commit && {{(32 - LEVEL_W) {1'b0}}, commit_level} == level_index) begin
+        committed_next[level_index] = due_reg[level_index] | committed_reg[level_index];
+      end
     end
     if (epoch_tick) begin
       epoch_next     = restart_now ? {EPOCH_W{1'b0}} : epoch_reg + 1'b1;

@@ -223,6 +223,19 @@ module skd_ens #(
       .sum     (check_sum)
   );
 
+  // member word picked by compare, because the field can pass N_MEMBERS
+  reg     [DATA_W-1:0] member_selected;
+  integer              member_index;
+
+  always @(*) begin
+    member_selected = {DATA_W{1'b0}};
+    for (member_index = 0; member_index < N_MEMBERS; member_index = member_index + 1) begin
+      if ({28'd0, ls_member_field} == member_index) begin
+        member_selected = member_words[DATA_W*member_index+:DATA_W];
+      end
+    end
+  end
+
   // READ PIPELINE
   // Every word is a flop, so the word is registered in the cycle after the
   // request and driven in the cycle after that.
@@ -244,7 +257,7 @@ module skd_ens #(
       LS_SCRATCH1:    ls_word_value = scratch1_reg;
       default: begin
         if (ls_in_member) begin
-          ls_word_value = member_words[DATA_W*ls_member+:DATA_W];
+          ls_word_value = member_selected;
         end
       end
     endcase

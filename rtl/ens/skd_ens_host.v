@@ -223,6 +223,28 @@ module skd_ens_host #(
   end
 
   // READ MUX
+  // Member fields are picked by compare, because the offset can name a
+  // member past N_MEMBERS.
+  reg [REG_W-1:0] table_default;
+  reg [REG_W-1:0] table_drops;
+  reg [REG_W-1:0] member_word_selected;
+  integer member_index;
+
+  always @(*) begin
+    table_default        = {REG_W{1'b0}};
+    table_drops          = {REG_W{1'b0}};
+    member_word_selected = {REG_W{1'b0}};
+    for (member_index = 0; member_index < N_MEMBERS; member_index = member_index + 1) begin
+      if ({27'd0, table_field} == member_index) begin
+        table_default = default_host[REG_W*member_index+:REG_W];
+        table_drops   = drop_counts[REG_W*member_index+:REG_W];
+      end
+      if ({27'd0, member_field} == member_index) begin
+        member_word_selected = member_regs[REG_W*member_index+:REG_W];
+      end
+    end
+  end
+
   reg  [REG_W-1:0] read_word;
   reg              known;
   reg              writable;
@@ -264,13 +286,13 @@ module skd_ens_host #(
       R_PHASE_HI: read_word = phase[63:32];
       default: begin
         if (in_default) begin
-          read_word = default_host[REG_W*table_field+:REG_W];
+          read_word = table_default;
           writable  = 1'b1;
         end else if (in_drops) begin
-          read_word = drop_counts[REG_W*table_field+:REG_W];
+          read_word = table_drops;
           writable  = 1'b1;
         end else if (in_member && addr_reg[4:2] != 3'd7) begin
-          read_word = member_regs[REG_W*member_field+:REG_W];
+          read_word = member_word_selected;
         end else begin
           known = 1'b0;
         end
