@@ -218,8 +218,13 @@ Reset
 ``rst`` clears every register of the unit, including the estimates and
 counters. While ``rst`` is high, and in the first cycle after it falls, the
 unit takes no record, decision, B record, tick or register request, and
-``lbk_pulse``, ``lbk_sel``, ``m_corr_valid``, ``s_reg_ack`` and ``lbk_fault``
-are low. An injection open at reset is dropped without a count.
+``m_corr_valid``, ``s_reg_ack`` and ``lbk_fault`` are low. An injection open at
+reset is dropped without a count.
+
+``lbk_pulse``, ``lbk_sel`` and ``lbk_fine`` come straight from registers, so
+that the board sees no gate on them. They are low from the second cycle of
+``rst`` to the first cycle after it falls. A pulse that was placed in the
+first cycle of ``rst`` is still driven, and its return is not measured.
 
 Limitations
 -----------

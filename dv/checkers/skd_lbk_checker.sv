@@ -29,8 +29,12 @@ module skd_lbk_checker #(
 
   // RESET
   a_quiet_in_reset :
-  assert property (
-        @(posedge clk) rst |-> !lbk_pulse && lbk_sel == '0 && !m_corr_valid && !s_reg_ack);
+  assert property (@(posedge clk) rst |-> !m_corr_valid && !s_reg_ack);
+
+  // The pulse outputs are registers, so a pulse decided just before reset
+  // still shows in its first cycle.
+  a_pulse_quiet_after_reset :
+  assert property (@(posedge clk) rst |=> !lbk_pulse && lbk_sel == '0 && lbk_fine == '0);
 
   // INJECTION
   a_select_onehot :

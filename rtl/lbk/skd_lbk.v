@@ -294,9 +294,9 @@ module skd_lbk #(
       .fault             (fault)
   );
 
-  assign lbk_pulse     = pulse && !rst;
-  assign lbk_fine      = rst ? {`SKD_CODE_W{1'b0}} : pulse_fine;
-  assign lbk_sel       = rst ? {N_CH{1'b0}} : pulse_select;
+  assign lbk_pulse     = pulse;
+  assign lbk_fine      = pulse_fine;
+  assign lbk_sel       = pulse_select;
   assign lbk_fault     = fault && !rst;
   assign gate_active   = gate_valid;
   assign gate_end_time = gate_high;

@@ -78,6 +78,7 @@ module skd_lbk_sched #(
   localparam SEC_LSB = `SKD_TIME_SEC_LSB;
   localparam SEC_LOW_W = 32;
   localparam WORD_W = 32;
+  localparam HALF_W = 16;
   localparam integer CH_B_INDEX = N_IN + 1;
   localparam [CH_W-1:0] CH_B = CH_B_INDEX[CH_W-1:0];
   localparam [17:0] PERIOD_FINE = `SKD_PERIOD_FINE;
@@ -98,9 +99,10 @@ module skd_lbk_sched #(
   localparam [2:0] ST_WAIT = 3'd4;
 
   localparam [2:0] PREP_LAST = 3'd4;
-  localparam [4:0] B_STEP_DIVIDE = 5'd3;
   localparam [4:0] B_STEP_REDUCE = 5'd12;
   localparam [4:0] B_STEP_TARGET = 5'd16;
+  localparam [27:0] DIVISOR_FIRST = {2'd0, PERIOD_FINE, 8'd0};  // P_f x 2^(QUOTIENT_W-1)
+  localparam [QUOTIENT_W-1:0] QUOTIENT_FIRST = {1'b1, {(QUOTIENT_W - 1) {1'b0}}};
 
   function [CODE_W-1:0] bit_reverse;
     input [CODE_W-1:0] value;
@@ -226,14 +228,20 @@ module skd_lbk_sched #(
   reg     [     LAT_W-1:0] path_reg;
   reg     [    WORD_W-1:0] start_reg;
   reg     [    WORD_W-1:0] length_reg;
+  reg     [      HALF_W:0] end_low_reg;
   reg     [      WORD_W:0] end_reg;
   reg     [          25:0] product_reg;
   reg     [    FINE_W-1:0] inject_offset_reg;
   reg     [       LAT_W:0] path_offset_reg;
   reg     [  OFFSET_W-1:0] offset_low_reg;
   reg     [  OFFSET_W-1:0] offset_high_reg;
+  reg     [          27:0] b_offset_reg;
+  reg     [          27:0] b_base_reg;
+  reg     [          27:0] b_total_reg;
   reg     [          27:0] remainder_reg;
   reg     [QUOTIENT_W-1:0] quotient_reg;
+  reg     [          27:0] divisor_reg;
+  reg     [QUOTIENT_W-1:0] quotient_bit_reg;
   reg     [           5:0] b_target_reg;
   reg     [      N_CH-1:0] lowest_pending;
   reg     [      CH_W-1:0] lowest_index;
@@ -256,7 +264,7 @@ module skd_lbk_sched #(
   wire             window_hit;
   wire             slot_clear;
   wire             fire;
-  wire [     27:0] divisor;
+  wire [     28:0] reduced;
   wire [25:CODE_W] rounded_product;
   wire [ N_CH-1:0] skipped;
 
@@ -268,7 +276,7 @@ module skd_lbk_sched #(
       ((guard_free & candidate_onehot_reg) != {N_CH{1'b0}});
   assign fire = state_reg == ST_WAIT && !tick && !window_hit && slot_clear;
   assign rounded_product = product_reg[25:CODE_W] + {{(25 - CODE_W) {1'b0}}, product_reg[CODE_W-1]};
-  assign divisor = {10'd0, PERIOD_FINE} << (B_STEP_DIVIDE + QUOTIENT_W - 1 - b_step_reg);
+  assign reduced = {1'b0, remainder_reg} - {1'b0, divisor_reg};
   assign skipped = pending_reg | ((state_reg != ST_IDLE) ? candidate_onehot_reg : {N_CH{1'b0}});
 
   always @(posedge clk) begin
@@ -361,33 +369,46 @@ module skd_lbk_sched #(
         end
         3'd1: begin
           product_reg <= code_reg * PERIOD_FINE;
-          end_reg     <= {1'b0, start_reg} + {1'b0, length_reg};
+          end_low_reg <= {1'b0, start_reg[HALF_W-1:0]} + {1'b0, length_reg[HALF_W-1:0]};
         end
-        3'd2: inject_offset_reg <= rounded_product;
+        3'd2: begin
+          inject_offset_reg <= rounded_product;
+          end_reg <= {
+            {1'b0, start_reg[WORD_W-1:HALF_W]} + {1'b0, length_reg[WORD_W-1:HALF_W]} +
+                {{HALF_W{1'b0}}, end_low_reg[HALF_W]},
+            end_low_reg[HALF_W-1:0]
+          };
+        end
         3'd3:
         path_offset_reg <= {1'b0, path_reg} + {{(LAT_W + 1 - FINE_W) {1'b0}}, inject_offset_reg};
         default: begin
           offset_low_reg  <= {3'd0, path_offset_reg} - {8'd0, gate_half};
           offset_high_reg <= {3'd0, path_offset_reg} + {8'd0, gate_half};
+          b_offset_reg    <= {3'd0, path_offset_reg} + {10'd0, HALF_PERIOD_FINE};
         end
       endcase
     end
 
     // B slot: k = round((fine_b + offset + D_path + L_B) / P_f), target phase
-    // (22 - k) mod 48, by restoring division with the constant divisor.
+    // (22 - k) mod 48, by restoring division with the constant divisor. Each
+    // sum has a register of its own, so that no step select is placed in
+    // front of a shared carry chain.
     if (state_reg == ST_B_CALC) begin
       if (b_step_reg == 5'd0) begin
-        remainder_reg <= {3'd0, path_offset_reg} + {10'd0, b_fine_reg};
-        quotient_reg  <= {QUOTIENT_W{1'b0}};
+        b_base_reg   <= b_offset_reg + {10'd0, b_fine_reg};
+        quotient_reg <= {QUOTIENT_W{1'b0}};
       end else if (b_step_reg == 5'd1) begin
-        remainder_reg <= remainder_reg + {4'd0, b_latency};
+        b_total_reg <= b_base_reg + {4'd0, b_latency};
       end else if (b_step_reg == 5'd2) begin
-        remainder_reg <= remainder_reg + {10'd0, HALF_PERIOD_FINE};
+        remainder_reg    <= b_total_reg;
+        divisor_reg      <= DIVISOR_FIRST;
+        quotient_bit_reg <= QUOTIENT_FIRST;
       end else if (b_step_reg < B_STEP_REDUCE) begin
-        if (remainder_reg >= divisor) begin
-          remainder_reg <= remainder_reg - divisor;
-          quotient_reg  <= quotient_reg | ({{(QUOTIENT_W - 1) {1'b0}}, 1'b1} <<
-              (B_STEP_DIVIDE + QUOTIENT_W - 1 - b_step_reg));
+        divisor_reg      <= divisor_reg >> 1;
+        quotient_bit_reg <= quotient_bit_reg >> 1;
+        if (!reduced[28]) begin
+          remainder_reg <= reduced[27:0];
+          quotient_reg  <= quotient_reg | quotient_bit_reg;
         end
       end else if (b_step_reg < B_STEP_TARGET) begin
         if (quotient_reg >= ({3'd0, B_SPACING} << (B_STEP_TARGET - 1 - b_step_reg))) begin
@@ -552,6 +573,7 @@ module skd_lbk_sched #(
   reg  [FINE_W-1:0] record_fine_reg;
   reg  [      26:0] delta_product_reg;
   reg               delta_ok_reg;
+  reg  [WORD_W-1:0] measure_raw_reg;
   reg  [WORD_W-1:0] measure_reg;
   reg  [  CH_W-1:0] measure_channel_reg;
   wire              decision_sample;
@@ -619,8 +641,8 @@ module skd_lbk_sched #(
         delta_product_reg <= delta_reg[QUOTIENT_W-1:0] * PERIOD_FINE;
         delta_ok_reg      <= delta_reg[WORD_W-1:QUOTIENT_W] == {(WORD_W - QUOTIENT_W) {1'b0}};
       end
-      4'd2: measure_reg <= {5'd0, delta_product_reg} - {14'd0, record_fine_reg};
-      4'd3: measure_reg <= measure_reg - {7'd0, open_path_offset_reg};
+      4'd2: measure_raw_reg <= {5'd0, delta_product_reg} - {14'd0, record_fine_reg};
+      4'd3: measure_reg <= measure_raw_reg - {7'd0, open_path_offset_reg};
       default: begin
       end
     endcase

@@ -38,22 +38,22 @@ module skd_lbk_track #(
   localparam CH_W = `SKD_CH_W;
   localparam WORD_W = 32;
   localparam WIDE_W = 34;
+  localparam PART_W = 17;  // half of the wide word
   localparam [LAT_W-1:0] LAT_SPAN = 24'd2184528;  // 16 coarse periods
   localparam [WIDE_W-1:0] LAT_SPAN_WIDE = {{(WIDE_W - LAT_W) {1'b0}}, LAT_SPAN};
   localparam signed [WIDE_W-1:0] WORD_MAX = 34'sh0_7FFF_FFFF;
   localparam signed [WIDE_W-1:0] WORD_MIN = -34'sh0_8000_0000;
 
   // STEPS OF ONE TRACKER OPERATION
-  localparam [3:0] STEP_DRIFT_ROUND = 4'd1;
-  localparam [3:0] STEP_DRIFT_SHIFT = 4'd2;
-  localparam [3:0] STEP_PREDICT = 4'd3;
-  localparam [3:0] STEP_RESIDUAL = 4'd4;
-  localparam [3:0] STEP_GAIN_ROUND = 4'd5;
+  // The adder runs in every cycle. Steps 2, 4, 7, 8 and 10 are its adds, and
+  // the step after each one reads the sum.
+  localparam [3:0] STEP_DRIFT_SHIFT = 4'd1;
+  localparam [3:0] STEP_PREDICT_SAT = 4'd3;
+  localparam [3:0] STEP_RESIDUAL_SAT = 4'd5;
   localparam [3:0] STEP_GAIN_SHIFT = 4'd6;
   localparam [3:0] STEP_ESTIMATE = 4'd7;
-  localparam [3:0] STEP_HALF_ROUND = 4'd8;
+  localparam [3:0] STEP_DRIFT = 4'd8;
   localparam [3:0] STEP_HALF_SHIFT = 4'd9;
-  localparam [3:0] STEP_LIVE = 4'd10;
   localparam [3:0] STEP_CLAMP = 4'd11;
   localparam [3:0] STEP_WRITE = 4'd12;
 
@@ -79,10 +79,21 @@ module skd_lbk_track #(
     end
   endfunction
 
-  function [WIDE_W-1:0] round_bias;
+  // rnd(x, s) = (x >>> s) + x[s-1], so the rounding bias becomes the carry
+  // into the add that follows the shift.
+  function [WIDE_W-1:0] shift_down;
+    input [WORD_W-1:0] value;
     input [4:0] shift;
     begin
-      round_bias = (shift == 5'd0) ? {WIDE_W{1'b0}} : ({{(WIDE_W - 1) {1'b0}}, 1'b1} << (shift - 5'd1));
+      shift_down = widen(value) >>> shift;
+    end
+  endfunction
+
+  function round_bit;
+    input [WORD_W-1:0] value;
+    input [4:0] shift;
+    begin
+      round_bit = (shift == 5'd0) ? 1'b0 : value[shift-5'd1];
     end
   endfunction
 
@@ -129,12 +140,19 @@ module skd_lbk_track #(
   reg        [  CH_W-1:0] op_channel_reg;
   reg                     op_update_reg;
   reg                     op_killed_reg;
-  reg        [       3:0] alpha_shift_reg;
-  reg        [       3:0] beta_shift_reg;
+  reg        [       4:0] alpha_shift_reg;
+  reg        [       4:0] beta_shift_reg;
+  reg        [       4:0] half_shift_reg;
   reg        [WORD_W-1:0] measure_reg;
   reg        [WORD_W-1:0] old_estimate_reg;
   reg        [WORD_W-1:0] old_drift_reg;
-  reg signed [WIDE_W-1:0] work_reg;
+  reg signed [WIDE_W-1:0] add_a_reg;
+  reg signed [WIDE_W-1:0] add_b_reg;
+  reg                     add_carry_reg;
+  reg        [  PART_W:0] sum_low_reg;
+  reg        [PART_W-1:0] sum_high_reg;
+  reg        [PART_W-1:0] sum_high_carry_reg;
+  wire       [WIDE_W-1:0] sum;
   reg        [WORD_W-1:0] predict_reg;
   reg        [WORD_W-1:0] residual_reg;
   reg        [WORD_W-1:0] new_estimate_reg;
@@ -180,7 +198,7 @@ module skd_lbk_track #(
 
       if (pick) begin
         op_active_reg  <= 1'b1;
-        step_reg       <= STEP_DRIFT_ROUND;
+        step_reg       <= STEP_DRIFT_SHIFT;
         op_channel_reg <= pick_channel;
         op_update_reg  <= pick_sample;
         op_killed_reg  <= kill;
@@ -214,42 +232,73 @@ module skd_lbk_track #(
   end
 
   // DATAPATH
-  // One add or one shift per step. The shifts take their own step, because a
-  // barrel shift behind a 34-bit add would not close at the clock.
+  // One adder with registered operands serves every step. A step either
+  // adds, or saturates, shifts and sets up the operands of the next add, so
+  // no select or shift stands in front of the carry chain. The adder is
+  // split in halves with both carries into the upper one, and the low carry
+  // picks the upper half in the step that reads the sum.
+  wire [WORD_W-1:0] sum_saturated;
+  wire [WORD_W-1:0] drift_result;
+
+  assign sum = {sum_low_reg[PART_W] ? sum_high_carry_reg : sum_high_reg, sum_low_reg[PART_W-1:0]};
+  assign sum_saturated = saturate(sum);
+  assign drift_result = op_update_reg ? sum_saturated : old_drift_reg;
+
   always @(posedge clk) begin
+    sum_low_reg <= {1'b0, add_a_reg[PART_W-1:0]} + {1'b0, add_b_reg[PART_W-1:0]} +
+        {{PART_W{1'b0}}, add_carry_reg};
+    sum_high_reg <= add_a_reg[WIDE_W-1:PART_W] + add_b_reg[WIDE_W-1:PART_W];
+    sum_high_carry_reg <= add_a_reg[WIDE_W-1:PART_W] + add_b_reg[WIDE_W-1:PART_W] +
+        {{(PART_W - 1) {1'b0}}, 1'b1};
+
     if (pick) begin
       measure_reg      <= sample_value_reg;
       old_estimate_reg <= pick_estimate;
       old_drift_reg    <= pick_drift;
-      alpha_shift_reg  <= gain_alpha_shift;
-      beta_shift_reg   <= gain_beta_shift;
+      alpha_shift_reg  <= {1'b0, gain_alpha_shift};
+      beta_shift_reg   <= {1'b0, gain_beta_shift};
+      half_shift_reg   <= {1'b0, gain_beta_shift} + 5'd1;
     end
+
     case (step_reg)
-      STEP_DRIFT_ROUND: work_reg <= widen(old_drift_reg) + round_bias({1'b0, beta_shift_reg});
-      STEP_DRIFT_SHIFT: work_reg <= work_reg >>> beta_shift_reg;
-      STEP_PREDICT: predict_reg <= saturate(widen(old_estimate_reg) + work_reg);
-      STEP_RESIDUAL: residual_reg <= saturate(widen(measure_reg) - widen(predict_reg));
-      STEP_GAIN_ROUND: begin
-        work_reg <= widen(residual_reg) + round_bias({1'b0, alpha_shift_reg});
-        new_drift_reg <= op_update_reg ? saturate(
-            widen(old_drift_reg) + widen(residual_reg)
-        ) : old_drift_reg;
+      STEP_DRIFT_SHIFT: begin
+        add_a_reg     <= widen(old_estimate_reg);
+        add_b_reg     <= shift_down(old_drift_reg, beta_shift_reg);
+        add_carry_reg <= round_bit(old_drift_reg, beta_shift_reg);
       end
-      STEP_GAIN_SHIFT: work_reg <= work_reg >>> alpha_shift_reg;
-      STEP_ESTIMATE:
-      new_estimate_reg <= op_update_reg ? saturate(widen(predict_reg) + work_reg) : predict_reg;
-      STEP_HALF_ROUND: work_reg <= widen(new_drift_reg) + round_bias({1'b0, beta_shift_reg} + 5'd1);
-      STEP_HALF_SHIFT: work_reg <= work_reg >>> ({1'b0, beta_shift_reg} + 5'd1);
-      STEP_LIVE: work_reg <= widen(new_estimate_reg) + work_reg;
+      STEP_PREDICT_SAT: begin
+        predict_reg   <= sum_saturated;
+        add_a_reg     <= widen(measure_reg);
+        add_b_reg     <= ~widen(sum_saturated);
+        add_carry_reg <= 1'b1;
+      end
+      STEP_RESIDUAL_SAT: residual_reg <= sum_saturated;
+      STEP_GAIN_SHIFT: begin
+        add_a_reg     <= widen(predict_reg);
+        add_b_reg     <= shift_down(residual_reg, alpha_shift_reg);
+        add_carry_reg <= round_bit(residual_reg, alpha_shift_reg);
+      end
+      STEP_ESTIMATE: begin
+        add_a_reg     <= widen(old_drift_reg);
+        add_b_reg     <= widen(residual_reg);
+        add_carry_reg <= 1'b0;
+      end
+      STEP_DRIFT:        new_estimate_reg <= op_update_reg ? sum_saturated : predict_reg;
+      STEP_HALF_SHIFT: begin
+        new_drift_reg <= drift_result;
+        add_a_reg     <= widen(new_estimate_reg);
+        add_b_reg     <= shift_down(drift_result, half_shift_reg);
+        add_carry_reg <= round_bit(drift_result, half_shift_reg);
+      end
       STEP_CLAMP: begin
-        if (work_reg[WIDE_W-1]) begin
+        if (sum[WIDE_W-1]) begin
           new_lat_reg   <= {LAT_W{1'b0}};
           new_range_reg <= 1'b1;
-        end else if (work_reg > LAT_SPAN_WIDE) begin
+        end else if (sum > LAT_SPAN_WIDE) begin
           new_lat_reg   <= LAT_SPAN;
           new_range_reg <= 1'b1;
         end else begin
-          new_lat_reg   <= work_reg[LAT_W-1:0];
+          new_lat_reg   <= sum[LAT_W-1:0];
           new_range_reg <= 1'b0;
         end
       end

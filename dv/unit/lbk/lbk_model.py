@@ -158,11 +158,12 @@ class LbkModel:
     def outputs(self, c, rst):
         out = {"lbk_pulse": 0, "lbk_sel": 0, "lbk_fine": 0, "m_corr": None,
                "lbk_fault": 0, "ack": None}
+        # the pulse outputs are registers and keep a pulse decided before reset
+        if self.pulse_at and self.pulse_at[0] == c:
+            out["lbk_pulse"] = 1
+            out["lbk_sel"] = 1 << self.pulse_at[1]
+            out["lbk_fine"] = self.pulse_at[2]
         if not rst:
-            if self.pulse_at and self.pulse_at[0] == c:
-                out["lbk_pulse"] = 1
-                out["lbk_sel"] = 1 << self.pulse_at[1]
-                out["lbk_fine"] = self.pulse_at[2]
             if self.records and self.records[0][0] == c:
                 out["m_corr"] = self.records[0][1]
             out["lbk_fault"] = int(c in self.fault_at)

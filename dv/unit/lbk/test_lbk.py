@@ -178,6 +178,8 @@ class Bench:
             if inp["rst"]:
                 self.reg_busy = False
                 self.lat_trace = []
+                # a pulse in the first reset cycle gets no decision
+                self.open_pulse = None
             self.prev_rst = inp["rst"]
             await RisingEdge(dut.clk)
             self.cycle += 1
