@@ -47,7 +47,7 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
     .s_key        (s_key),
     .watermark    (watermark),
     .valid_reg    (valid_reg),
-    .cell_reg     (cell_reg),
+    .cells        (cells),
     .level_reg    (level_reg),
     .tag_count_reg(tag_count_reg),
     .pop          (pop),

@@ -12,7 +12,7 @@ module skd_tsc_reorder_checker #(
     input logic [KEY_W-1:0]   s_key,
     input logic [KEY_W-1:0]   watermark,
     input logic [DEPTH-1:0]   valid_reg,
-    input logic [CELL_W-1:0]  cell_reg[DEPTH],
+    input logic [DEPTH*CELL_W-1:0] cells,
     input logic [LEVEL_W-1:0] level_reg,
     input logic [LEVEL_W-1:0] tag_count_reg,
     input logic               pop,
@@ -41,10 +41,10 @@ module skd_tsc_reorder_checker #(
   always_comb begin
     gated = 0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (valid_reg[i] && cell_reg[i][GATE_BIT]) gated++;
+      if (valid_reg[i] && cells[i*CELL_W+GATE_BIT]) gated++;
       if (i + 1 < DEPTH) begin
         sorted_pair[i] = !valid_reg[i+1] ||
-                         at_or_before(cell_reg[i][KEY_W-1:0], cell_reg[i+1][KEY_W-1:0]);
+                         at_or_before(cells[i*CELL_W+:KEY_W], cells[(i+1)*CELL_W+:KEY_W]);
       end else begin
         sorted_pair[i] = 1'b1;
       end
@@ -100,7 +100,7 @@ module skd_tsc_reorder_checker #(
   // RELEASE
   a_release_due: assert property (
       @(posedge clk) disable iff (rst)
-      pop && !forced_pop |-> at_or_before(cell_reg[0][KEY_W-1:0], watermark));
+      pop && !forced_pop |-> at_or_before(cells[KEY_W-1:0], watermark));
   a_gated_head_waits: assert property (
       @(posedge clk) disable iff (rst) pop && head_gate |-> forced_pop);
   a_release_order: assert property (

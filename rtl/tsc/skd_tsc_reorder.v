@@ -50,11 +50,11 @@ module skd_tsc_reorder #(
   localparam COLLIDE_BIT = GATE_BIT + 2;
   localparam CELL_W = GATE_BIT + 3;
 
-  reg [  DEPTH-1:0] valid_reg;
-  reg [ CELL_W-1:0] cell_reg      [0:DEPTH-1];
-  reg [LEVEL_W-1:0] level_reg;
-  reg [LEVEL_W-1:0] tag_count_reg;
-  reg               done_reg;
+  reg  [       DEPTH-1:0] valid_reg;
+  wire [DEPTH*CELL_W-1:0] cells;  // every cell, cell 0 at the bottom
+  reg  [     LEVEL_W-1:0] level_reg;
+  reg  [     LEVEL_W-1:0] tag_count_reg;
+  reg                     done_reg;
 
   // Modular compare: a is at or before b while b - a lies in [0, 2^(KEY_W-1)).
   function at_or_before;
@@ -72,7 +72,7 @@ module skd_tsc_reorder #(
   wire [CELL_W-1:0] incoming = {2'b00, tag_in, s_payload, s_key};
 
   // RELEASE
-  wire [CELL_W-1:0] head = cell_reg[0];
+  wire [CELL_W-1:0] head = cells[0+:CELL_W];
   wire head_gate = head[GATE_BIT];
   wire head_due = at_or_before(head[KEY_LSB+:KEY_W], watermark);
   wire full = (level_reg == DEPTH[LEVEL_W-1:0]);
@@ -97,23 +97,24 @@ module skd_tsc_reorder #(
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_compare
-      assign ahead[i] = valid_reg[i] & at_or_before(cell_reg[i][KEY_LSB+:KEY_W], s_key);
+      assign ahead[i] = valid_reg[i] & at_or_before(cells[i*CELL_W+KEY_LSB+:KEY_W], s_key);
     end
   endgenerate
 
   // CELL UPDATE
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_cell
-      wire              prev_ahead = (i == 0) ? 1'b1 : ahead[(i==0)?0 : i-1];
-      wire [CELL_W-1:0] prev_cell = (i == 0) ? incoming : cell_reg[(i==0)?0 : i-1];
-      wire              prev_valid = (i == 0) ? 1'b1 : valid_reg[(i==0)?0 : i-1];
-      wire [CELL_W-1:0] next_cell = (i == DEPTH - 1) ? incoming : cell_reg[(i==DEPTH-1)?i : i+1];
-      wire              next_valid = (i == DEPTH - 1) ? 1'b0 : valid_reg[(i==DEPTH-1)?i : i+1];
-      reg  [CELL_W-1:0] cell_next;
-      reg               valid_next;
+      wire prev_ahead = (i == 0) ? 1'b1 : ahead[(i==0)?0 : i-1];
+      wire [CELL_W-1:0] prev_cell = (i == 0) ? incoming : cells[((i==0)?0 : i-1)*CELL_W+:CELL_W];
+      wire prev_valid = (i == 0) ? 1'b1 : valid_reg[(i==0)?0 : i-1];
+      wire [CELL_W-1:0] next_cell = (i == DEPTH - 1) ? incoming : cells[((i==DEPTH-1)?i : i+1)*CELL_W+:CELL_W];
+      wire next_valid = (i == DEPTH - 1) ? 1'b0 : valid_reg[(i==DEPTH-1)?i : i+1];
+      reg [CELL_W-1:0] cell_reg;
+      reg [CELL_W-1:0] cell_next;
+      reg valid_next;
 
       always @(*) begin
-        cell_next  = cell_reg[i];
+        cell_next  = cell_reg;
         valid_next = valid_reg[i];
         if (pop) begin
           if (s_valid) begin
@@ -145,6 +146,8 @@ module skd_tsc_reorder #(
         end
       end
 
+      assign cells[i*CELL_W+:CELL_W] = cell_reg;
+
       always @(posedge clk) begin
         if (rst) begin
           valid_reg[i] <= 1'b0;
@@ -154,7 +157,7 @@ module skd_tsc_reorder #(
       end
 
       always @(posedge clk) begin
-        cell_reg[i] <= cell_next;
+        cell_reg <= cell_next;
       end
     end
   endgenerate

@@ -321,6 +321,13 @@ async def registers(dut):
     assert not await bench.write(REG_COUNT, 5)
     value, _ = await bench.read(REG_COUNT)
     assert value == 0
+
+    # The high-water mark restarts from the current level on a write
+    level, _ = await bench.read(REG_LEVEL)
+    assert level >> 16 > 0 and level & 0xFF == 0, f"level {level:#x}"
+    assert not await bench.write(REG_LEVEL, 0)
+    level, _ = await bench.read(REG_LEVEL)
+    assert level == 0, f"level {level:#x} after clearing the mark"
     await check_status_clean(bench)
 
 

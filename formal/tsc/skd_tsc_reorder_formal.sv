@@ -1,0 +1,168 @@
+// Formal harness of the reorder buffer: release order, nothing lost or doubled.
+module skd_tsc_reorder_formal (
+    input logic       clk,
+    input logic       s_valid,
+    input logic [5:0] s_key,
+    input logic       s_watch,
+    input logic       s_gate,
+    input logic [5:0] watermark,
+    input logic       gate_active,
+    input logic [5:0] gate_end_key
+);
+
+  localparam DEPTH = 4;
+  localparam KEY_W = 6;
+  localparam LEAD = 8;          // arrivals lie within this of the watermark
+  localparam STEP = 2;          // largest watermark step per cycle
+  localparam GATE = 4;          // a gated record lies this close to the gate end
+  localparam RELEASE_BOUND = DEPTH + 2;
+  localparam CELL_W = KEY_W + 1 + 3;
+
+  // Reset in the first cycle only; reset in traffic is left to simulation.
+  logic first = 1'b1;
+  logic rst;
+  always_ff @(posedge clk) first <= 1'b0;
+  assign rst = first;
+
+  logic       m_valid;
+  logic [5:0] m_key;
+  logic       m_payload;
+  logic       m_sample;
+  logic       m_collide;
+  logic       decision_valid;
+  logic [1:0] decision_kind;
+  logic [2:0] level;
+  logic       overflow;
+  logic       late;
+  logic       stray;
+
+  skd_tsc_reorder #(
+      .DEPTH    (DEPTH),
+      .KEY_W    (KEY_W),
+      .PAYLOAD_W(1)
+  ) u_reorder (
+      .clk           (clk),
+      .rst           (rst),
+      .s_valid       (s_valid),
+      .s_key         (s_key),
+      .s_payload     (s_watch),
+      .s_gate        (s_gate),
+      .watermark     (watermark),
+      .gate_active   (gate_active),
+      .gate_end_key  (gate_end_key),
+      .m_valid       (m_valid),
+      .m_key         (m_key),
+      .m_payload     (m_payload),
+      .m_sample      (m_sample),
+      .m_collide     (m_collide),
+      .decision_valid(decision_valid),
+      .decision_kind (decision_kind),
+      .level         (level),
+      .overflow      (overflow),
+      .late          (late),
+      .stray         (stray)
+  );
+
+  // ENVIRONMENT
+  logic [5:0] watermark_before;
+  logic [5:0] gate_end_before;
+  logic       gate_before;
+  logic [5:0] lead;
+  logic [5:0] step;
+  logic [5:0] gate_lead;
+  always_ff @(posedge clk) begin
+    watermark_before <= watermark;
+    gate_end_before  <= gate_end_key;
+    gate_before      <= gate_active;
+  end
+  assign gate_lead = gate_end_key - s_key;
+  assign lead = s_key - watermark;
+  assign step = watermark - watermark_before;
+
+  // WATCHED RECORD (the one arrival with the payload bit set)
+  logic       watch_in;
+  logic       watch_out;
+  logic [5:0] watch_key;
+  logic [3:0] watch_due;
+  logic       watch_arrive;
+  logic       watch_pop;
+  logic [2:0] watch_cells;
+  logic       last_seen;
+  logic [5:0] last_key;
+  logic [2:0] since_last;
+
+  assign watch_arrive = !rst && s_valid && s_watch;
+  assign watch_pop = !rst && u_reorder.pop && u_reorder.cells[KEY_W];
+
+  always_comb begin
+    watch_cells = 3'd0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (u_reorder.valid_reg[i] && u_reorder.cells[i*CELL_W+KEY_W]) begin
+        watch_cells = watch_cells + 3'd1;
+      end
+    end
+  end
+
+  function automatic logic at_or_before(logic [5:0] a, logic [5:0] b);
+    logic [5:0] difference;
+    difference = b - a;
+    return !difference[5];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      watch_in  <= 1'b0;
+      watch_out <= 1'b0;
+      watch_due <= 4'd0;
+      last_seen <= 1'b0;
+      since_last <= 3'd0;
+    end else begin
+      if (!m_valid && since_last != 3'd7) since_last <= since_last + 3'd1;
+      if (watch_arrive) begin
+        watch_in  <= 1'b1;
+        watch_key <= s_key;
+      end
+      if (watch_pop) watch_out <= 1'b1;
+      if (watch_in && !watch_out && at_or_before(watch_key, watermark) && watch_due != 4'hF)
+        watch_due <= watch_due + 4'd1;
+      if (m_valid) begin
+        last_seen  <= 1'b1;
+        last_key   <= m_key;
+        since_last <= 3'd0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      if (s_valid) assume (lead < LEAD);
+      // The gate stays open with its end held until its decision, and a
+      // record tagged in it lies at or before its end.
+      if (!first && gate_before && gate_active) assume (gate_end_key == gate_end_before);
+      if (!first && gate_before && !u_reorder.done_reg) assume (gate_active);
+      if (s_valid && s_gate) assume (gate_lead < GATE);
+      if (!first) assume (step <= STEP);
+      assume (!(s_valid && level == DEPTH));
+      assume (!(watch_arrive && watch_in));
+`ifdef PROGRESS
+      assume (!gate_active);
+`endif
+
+      // Release order. Keys are compared modulo 2^6, so the check covers
+      // releases less than 7 cycles apart, in which the watermark moves by
+      // at most 14. A later release follows from the watermark alone.
+      if (m_valid && last_seen && since_last != 3'd7) assert (at_or_before(last_key, m_key));
+      assert (!overflow);
+      // nothing lost, nothing doubled, key kept
+      if (watch_in && !watch_out) assert (watch_cells == 3'd1);
+      else assert (watch_cells == 3'd0);
+      if (watch_pop) assert (watch_in && !watch_out);
+      if (watch_pop) assert (u_reorder.cells[KEY_W-1:0] == watch_key);
+`ifdef PROGRESS
+      // released within a bound once the watermark has passed it
+      assert (watch_due <= RELEASE_BOUND);
+`endif
+    end
+  end
+
+endmodule
