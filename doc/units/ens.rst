@@ -108,9 +108,9 @@ Weight-sum check
 
 The program writes the weights to the member blocks and then writes CHECK.
 The unit copies the weights and drop states at that write, adds the weights
-one member per cycle, and at N_MEMBERS + 1 cycles after the write compares
-the sum with 2^30, or with 0 when every member is inactive (dropped or
-unavailable). A member that is inactive but holds a weight also fails. A
+one member per cycle, and compares the sum in the following cycle with 2^30,
+or with 0 when every member is inactive (dropped or unavailable). The result
+is there N_MEMBERS + 2 cycles after the write. A member that is inactive but holds a weight also fails. A
 failure sets the sticky error bit in STATUS and increments WEIGHT_ERRORS,
 and a bound checker asserts that the check never fails.
 

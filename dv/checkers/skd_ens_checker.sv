@@ -68,7 +68,7 @@ module skd_ens_checker #(
   // The unit's own check must agree with an independent sum, and unless a
   // test injects bad weights on purpose, the sum must be exact.
   a_check_completes :
-  assert property (@(posedge clk) disable iff (rst) check_start |-> ##(N_MEMBERS+1) check_done);
+  assert property (@(posedge clk) disable iff (rst) check_start |-> ##(N_MEMBERS+2) check_done);
   a_check_agrees :
   assert property (@(posedge clk) disable iff (rst) check_done |-> check_error == expect_error);
   generate

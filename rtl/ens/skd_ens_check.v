@@ -1,4 +1,4 @@
-// Weight-sum check of the ensemble, one member added per cycle.
+// Weight-sum check of the ensemble, one member added per cycle, then compared.
 module skd_ens_check #(
     parameter N_MEMBERS = 2,
     parameter WEIGHT_W  = 31
@@ -29,6 +29,8 @@ module skd_ens_check #(
   reg                           stray_reg;  // an inactive member holds weight
   reg  [                  31:0] sum_reg;
   reg                           all_inactive_reg;  // coasting, weights sum to zero
+  reg                           compare_reg;  // the sum is complete, compare it next
+  wire [                  31:0] expected_sum = all_inactive_reg ? 32'd0 : WEIGHT_ONE;
 
   wire [          WEIGHT_W-1:0] weight = weights_reg[WEIGHT_W-1:0];
   wire                          last = ({{(32 - COUNT_W) {1'b0}}, index_reg} == N_MEMBERS - 1);
@@ -44,11 +46,13 @@ module skd_ens_check #(
       acc_reg      <= 32'd0;
       stray_reg    <= 1'b0;
       sum_reg      <= WEIGHT_ONE;
+      compare_reg  <= 1'b0;
       done         <= 1'b0;
       error        <= 1'b0;
     end else begin
-      done  <= 1'b0;
-      error <= 1'b0;
+      done        <= compare_reg;
+      error       <= compare_reg & (stray_reg | (sum_reg != expected_sum));
+      compare_reg <= 1'b0;
       if (start) begin
         weights_reg  <= weights;
         inactive_reg <= inactive;
@@ -63,10 +67,9 @@ module skd_ens_check #(
         acc_reg      <= acc_next;
         stray_reg    <= stray_next;
         if (last) begin
-          busy_reg <= 1'b0;
-          sum_reg  <= acc_next;
-          done     <= 1'b1;
-          error    <= stray_next | (acc_next != (all_inactive_reg ? 32'd0 : WEIGHT_ONE));
+          busy_reg    <= 1'b0;
+          sum_reg     <= acc_next;
+          compare_reg <= 1'b1;
         end
       end
     end

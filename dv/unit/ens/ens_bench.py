@@ -226,7 +226,7 @@ class EnsBench:
         await FallingEdge(dut.clk)
         if checking:
             error = self.model.check()
-            for _ in range(self.members + 2):
+            for _ in range(self.members + 3):
                 await FallingEdge(dut.clk)
             return error
         return None
