@@ -153,3 +153,22 @@ targets (5 ps rms, and a maximum of 1.5 times the widest bin) after 2^16
 hits with bins varying by +/-50% around 8.14 ps. ``make unit-dnl`` measured
 3.29 ps rms and 8.95 ps at most, with a widest bin of 12.57 ps (0.71 times),
 over 4,000 events.
+
+Formal checks
+-------------
+
+``make formal`` runs two proofs on the unit at 2 channels and 4 codes.
+
+- Table swap (formal/dnl/dnl_swap.sby, unbounded). Every table record
+  carries the entry of the one bank that was sampled for it.
+- Written tables (formal/dnl/dnl_mono.sby, bounded to 24 cycles from reset,
+  K free from 16 to 20). The bins come from a histogram port that returns
+  any count. Every entry
+  the builder writes lies in [0, P_f], tables are written only by build
+  sweeps, and a build that passes its check has written every code once and
+  in order. The cover task shows a passing build at cycle 18, so the bound
+  holds at least one whole build. The monotonic task asserts that each entry
+  is at least the one before it unless the bin sum wrapped, and that a
+  build that passes its check wrote a monotonic table. It compares two
+  products of the period with the bin sums, which the solver has not
+  decided within the task's limit of 20 minutes, so this task fails.
