@@ -203,5 +203,5 @@ Limits
 - The estimate is cumulative since the last restart.
 - The section needs about 310 cycles more than its share of the epoch
   budget. With the ensemble and the servo the whole program stays below
-  3,000 cycles (about 2,830 in the worst epoch, estimated from the
-  instruction-level model and the RTL run of the statistics harness).
+  3,000 cycles: 2,473 cycles in the epoch where all 17 levels are due and B
+  steps (``make unit-avar``, budget run).

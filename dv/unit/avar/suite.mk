@@ -3,7 +3,7 @@ SOURCES  := rtl/common/skd_ram_1rw.v rtl/common/skd_ram_1r1w.v rtl/avar/skd_avar
             rtl/avar/skd_avar_host.v rtl/avar/skd_avar.v
 CHECKERS := dv/checkers/skd_avar_checker.sv dv/checkers/skd_avar_bind.sv
 FILELISTS := dv/checkers/skd_common.f
-VARIANTS := large small stat
+VARIANTS := large small stat budget
 
 ifeq ($(VARIANT),large)
 PARAMS := N_TAU=17
@@ -41,4 +41,33 @@ endif
 ifeq ($(VARIANT),long)
 export AVAR_EPOCH_SCALE := 12
 TIMEOUT := 36000
+endif
+
+# The budget run takes the whole epoch program, servo included, on the
+# statistics engine testbench to the epoch where every level is due.
+FULL_ROM := $(BUILD)/$(MODE)/$(SUITE)/budget-rom/skd_alu_rom.v
+ifeq ($(VARIANT),budget)
+TOPLEVEL     := skd_stat_tb
+TEST_MODULE  := test_avar_budget
+SOURCES      := rtl/alu/skd_alu.v rtl/alu/skd_alu_exec.v rtl/alu/skd_alu_mul.v \
+                rtl/alu/skd_alu_regfile.v rtl/alu/skd_alu_seed.v $(FULL_ROM) \
+                rtl/srv/skd_srv.v rtl/srv/skd_srv_spi.v rtl/common/skd_ram_1rw.v \
+                rtl/common/skd_ram_1r1w.v rtl/avar/skd_avar_sched.v rtl/avar/skd_avar_host.v \
+                rtl/avar/skd_avar.v rtl/ens/skd_ens_check.v rtl/ens/skd_ens_host.v \
+                rtl/ens/skd_ens.v dv/unit/stat/skd_stat_tb.v
+INCDIRS      := rtl/include rtl/alu
+CHECKERS     := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
+                dv/checkers/skd_srv_checker.sv dv/checkers/skd_srv_bind.sv \
+                dv/checkers/skd_avar_checker.sv dv/checkers/skd_avar_bind.sv \
+                dv/checkers/skd_ens_checker.sv dv/checkers/skd_ens_bind.sv
+DEFINES      := SKD_STAT_ENSEMBLE
+PARAMS       := N_TAU=17
+RANDOM_START := skd_alu skd_srv skd_avar skd_ens
+
+$(MODE)-run: $(FULL_ROM)
+
+$(FULL_ROM): ucode/main.s ucode/lib.s ucode/srv.s ucode/avar.s ucode/ens.s ucode/skd_asm.py
+	@mkdir -p $(dir $@)
+	@$(PYTHON) ucode/skd_asm.py ucode/main.s ucode/lib.s ucode/srv.s ucode/avar.s \
+	    ucode/ens.s -o $@ > /dev/null
 endif
