@@ -205,3 +205,19 @@ Limits
   budget. With the ensemble and the servo the whole program stays below
   3,000 cycles: 2,473 cycles in the epoch where all 17 levels are due and B
   steps (``make unit-avar``, budget run).
+
+Test coverage of the taus
+-------------------------
+
+Level k has its 32nd pair after 48 x 2^(k-3) epochs (k >= 3), so the runs
+cover different levels:
+
+- ``make unit-avar`` (CI) checks every finalize of levels 0 to 4 against the
+  float64 model, at 10 us with 2 ns of white PM and at 1 s with aging (150
+  epochs each), the invalid epoch, the theory case and the budget run.
+- ``make unit-avar VARIANTS=long`` (by hand) runs each case twelve times
+  longer and checks levels 0 to 8.
+- Levels 9 to 16 need 3,072 to 393,216 epochs, which no RTL run reaches.
+  ``dv/unit/avar/avar_long_taus.py`` runs the same program section on the
+  sequencer's instruction-level model, with the unit's load/store model,
+  against the float64 model at every level.
