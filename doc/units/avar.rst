@@ -76,7 +76,7 @@ restart.
 
 The update, per due level and series, is:
 
-#. |d| is clamped to 2^32 - 1 (65.5 us), so that d^2 fits 64 bits. The
+#. abs(d) is clamped to 2^32 - 1 (65.5 us), so that d^2 fits 64 bits. The
    clamp never acts on data that the specification covers.
 #. S += d^2, as a 128-bit sum.
 #. N += 1, once per level.
@@ -198,7 +198,7 @@ Hazards and collisions
 Limits
 ------
 
-- |d| is clamped at 2^32 - 1 in units of 2^-16 ns (65.5 us).
+- abs(d) is clamped at 2^32 - 1 in units of 2^-16 ns (65.5 us).
 - N is a 64-bit count, and the sums cannot overflow below 2^64 pairs.
 - The estimate is cumulative since the last restart.
 - The section needs about 310 cycles more than its share of the epoch

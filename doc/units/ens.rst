@@ -63,7 +63,7 @@ The steps run in this order.
    - While GNSS decides (x_AG and x_BG valid now, and both GNSS readings
      of the last epoch valid), the innovations are
      eta_j = (x_jG - x_jG,last) - f_jG, and only the member with the larger
-     |eta_j| is dropped (A on a tie).
+     abs(eta_j) is dropped (A on a tie).
    - Otherwise every candidate is dropped.
 
    A dropped member gets the drop count DROP_EPOCHS and is inactive from
