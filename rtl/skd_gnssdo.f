@@ -33,6 +33,7 @@ rtl/gref/skd_gref.v
 rtl/gref/skd_gref_add.v
 rtl/gref/skd_gref_corr.v
 rtl/gref/skd_gref_decide.v
+rtl/gref/skd_gref_grid.v
 rtl/gref/skd_gref_regs.v
 rtl/gref/skd_gref_time_diff.v
 rtl/pm/skd_pm.v

@@ -3,8 +3,7 @@ GNSS reference registers (0x1400)
 
 Every access is acknowledged two cycles after its request. An offset not
 listed returns SLVERR. Writes to read-only registers are ignored. Counters
-saturate at 2^32 - 1 and are cleared by any write. An event in the cycle of
-the clear leaves the counter at 1.
+saturate at 2^32 - 1 and are cleared by any write.
 
 ====== ============= ====== =========== ===========================================
 offset name          access reset       fields

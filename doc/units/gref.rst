@@ -130,12 +130,34 @@ Entering a mode clears good and bad. CTRL.ACQUIRE forces acquisition at the
 next decision (good, bad and X cleared, no event). There is no direct path
 from acquisition to holdover.
 
+Queue and counter timing
+------------------------
+
+Records wait in an input queue of 8 entries, one of which is kept for the
+close marker. A record presented while the queue is empty and no decision is
+pending is classified 7 cycles later, and EARLY or DUPLICATE moves at the end
+of that cycle. From the close until its decision, which comes within 48
+cycles of the close, no record leaves the queue. A record that finds 7
+entries waiting is dropped and counted as LOST.
+
+The specification's rate on the GNSS channel is one event every 32 cycles,
+so at most two records can arrive while a decision holds the queue, and LOST
+counts only overload beyond that rate. The bound checker asserts that a
+decision holds the queue for at most 40 cycles and that records at least 8
+cycles apart are never lost.
+
+A host write that clears a counter in the cycle in which the counter's event
+is counted leaves the counter at 1, because the clear is applied first.
+CTRL.ACQUIRE acts at the first decision after the write, so a write between
+a close and its decision already acts at that decision.
+
 Limits
 ------
 
 - The effective window is also bounded by the arrival span of the epoch. A
   record that arrives after the close is seen in the next epoch.
-- The input queue holds 8 entries and reserves one for the close. A record
-  that finds it full is dropped and counted as LOST.
+- A correction that matches but is written after DEADLINE is not taken, even
+  while the window is still open (DEADLINE below the close). It stays in the
+  FIFO and is dropped as stale after the decision.
 - Steps of whole seconds or intervals in tracking change the tags and the
   grid, and their effect on pending corrections is not specified.

@@ -17,5 +17,7 @@ bind skd_gref skd_gref_checker u_skd_gref_checker (
     .decide_busy   (u_decide.busy_reg),
     .mode          (mode),
     .close_now     (close_now),
-    .epoch_tick    (epoch_tick)
+    .epoch_tick    (epoch_tick),
+    .s_gnss_valid  (s_gnss_valid),
+    .lost_event    (lost_event)
 );

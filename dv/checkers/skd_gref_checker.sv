@@ -17,8 +17,13 @@ module skd_gref_checker (
     input logic        decide_busy,
     input logic [ 1:0] mode,
     input logic        close_now,
-    input logic        epoch_tick
+    input logic        epoch_tick,
+    input logic        s_gnss_valid,
+    input logic        lost_event
 );
+
+  localparam int MIN_GAP = 8;  // cycles between records that never fill the queue
+  localparam int BUSY_LIMIT = 40;  // cycles that a decision holds the queue
 
   // RESET
   a_quiet_in_reset :
@@ -50,6 +55,35 @@ module skd_gref_checker (
   assert property (@(posedge clk) disable iff (rst) program_start |-> !busy && !decide_busy);
   a_close_not_busy :
   assert property (@(posedge clk) disable iff (rst) close_now |-> !busy);
+  // QUEUE OVERFLOW
+  // A decision holds the input queue for at most BUSY_LIMIT cycles, so
+  // records at least MIN_GAP cycles apart, well above the rated spacing of
+  // 32 cycles, never find the seven free entries taken.
+  logic [3:0] gap_reg;
+  logic       rated_reg;
+  logic [6:0] busy_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gap_reg         <= 4'hF;
+      rated_reg       <= 1'b1;
+      busy_cycles_reg <= '0;
+    end else begin
+      if (active && s_gnss_valid) begin
+        rated_reg <= rated_reg & (gap_reg >= MIN_GAP);
+        gap_reg   <= 4'd1;
+      end else if (gap_reg != 4'hF) begin
+        gap_reg <= gap_reg + 4'd1;
+      end
+      busy_cycles_reg <= busy ? busy_cycles_reg + 7'd1 : 7'd0;
+    end
+  end
+
+  a_busy_bounded :
+  assert property (@(posedge clk) disable iff (rst) busy_cycles_reg <= BUSY_LIMIT);
+  a_no_loss_at_rated_spacing :
+  assert property (@(posedge clk) disable iff (rst) lost_event |-> !(rated_reg && gap_reg >= MIN_GAP));
+
   a_mode_legal :
   assert property (@(posedge clk) disable iff (rst) mode != 2'd3);
 

@@ -52,7 +52,6 @@ module skd_gref (
   localparam REC_W = 2 + `SKD_COARSE_W + `SKD_FINE_W + `SKD_LAT_W + `SKD_TIME_W;
   localparam IN_DEPTH = 8;
   localparam IN_LEVEL_W = 4;
-  localparam [31:0] NS_PER_SEC = 32'd1000000000;
 
   // RESET QUALIFIER
   // Inputs are ignored in reset and in the first cycle after it.
@@ -201,40 +200,14 @@ module skd_gref (
   assign program_start = program_start_reg;
 
   // NEXT GRID TIME
-  wire [  `SKD_NS_W-1:0] grid_ns = grid_time[`SKD_TIME_NS_LSB+:`SKD_NS_W];
-  reg  [           31:0] next_ns_sum_reg;
-  reg  [`SKD_TIME_W-1:0] grid_copy_reg;
-  reg  [           31:0] next_ns_reg;
-  reg                    next_carry_reg;
-  reg  [`SKD_TIME_W-1:0] grid_copy2_reg;
-  reg  [           31:0] next_ns_hold_reg;
-  reg  [           31:0] next_ns_hold2_reg;
-  reg  [           15:0] next_frac_reg;
-  wire [           63:0] next_sec;
-  wire [           31:0] next_ns_wrapped = next_ns_sum_reg - NS_PER_SEC;
+  wire [`SKD_TIME_W-1:0] next_grid;
 
-  always @(posedge clk) begin
-    next_ns_sum_reg   <= {2'b00, grid_ns} + {2'b00, interval_ns_reg};
-    grid_copy_reg     <= grid_time;
-    next_carry_reg    <= ~next_ns_wrapped[31];
-    next_ns_reg       <= next_ns_wrapped[31] ? next_ns_sum_reg : next_ns_wrapped;
-    grid_copy2_reg    <= grid_copy_reg;
-    next_ns_hold_reg  <= next_ns_reg;
-    next_ns_hold2_reg <= next_ns_hold_reg;
-    next_frac_reg     <= grid_copy2_reg[`SKD_TIME_FRAC_LSB+:`SKD_FRAC_W];
-  end
-
-  skd_gref_add u_next_sec (
-      .clk(clk),
-      .a  ({16'd0, grid_copy2_reg[`SKD_TIME_SEC_LSB+:`SKD_SEC_W]}),
-      .b  ({63'd0, next_carry_reg}),
-      .sub(1'b0),
-      .sum(next_sec)
+  skd_gref_grid u_grid (
+      .clk        (clk),
+      .grid_time  (grid_time),
+      .interval_ns(interval_ns_reg),
+      .next_grid  (next_grid)
   );
-
-  wire [`SKD_TIME_W-1:0] next_grid = {
-    next_sec[`SKD_SEC_W-1:0], next_ns_hold2_reg[`SKD_NS_W-1:0], next_frac_reg
-  };
 
   // INPUT QUEUE
   // The close of an epoch travels through the queue as a marker, so every
@@ -252,6 +225,10 @@ module skd_gref (
 
   assign lost_event = active & s_gnss_valid & ~in_room;
 
+  // The close marker always finds room, and the pulse's own time of day
+  // comes with its record, so tod_time is not needed.
+  wire unused_inputs = ^{in_ready, tod_time};
+
   skd_fifo #(
       .WIDTH(REC_W),
       .DEPTH(IN_DEPTH)
@@ -267,16 +244,14 @@ module skd_gref (
       .level  (in_level)
   );
 
-  wire                     pop_close = in_data[REC_W-1];
-  wire                     pop_record = in_data[REC_W-2];
-  wire [`SKD_COARSE_W-1:0] pop_coarse = in_data[REC_W-3-:`SKD_COARSE_W];
-  wire [  `SKD_TIME_W-1:0] pop_time = in_data[`SKD_TIME_W-1:0];
+  wire        pop_close = in_data[REC_W-1];
+  wire        pop_record = in_data[REC_W-2];
 
   // WINDOW CONTEXT
-  reg                      tick_seen_reg;
-  reg                      end_prev_valid_reg;
-  reg  [             31:0] end_prev_reg;
-  reg  [             31:0] end_cur_reg;
+  reg         tick_seen_reg;
+  reg         end_prev_valid_reg;
+  reg  [31:0] end_prev_reg;
+  reg  [31:0] end_cur_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -307,8 +282,8 @@ module skd_gref (
   reg                   s1_close_reg;
   reg [      REC_W-3:0] s1_rec_reg;
   reg [`SKD_TIME_W-1:0] s1_grid_reg;
-  reg [           31:0] s1_prev_reg;
-  reg [           31:0] s1_cur_reg;
+  reg [           31:0] s1_end_prev_reg;
+  reg [           31:0] s1_end_cur_reg;
   reg                   s1_tick_seen_reg;
   reg                   s1_prev_valid_reg;
 
@@ -322,15 +297,22 @@ module skd_gref (
     end
     s1_rec_reg        <= in_data[REC_W-3:0];
     s1_grid_reg       <= tick_seen_reg ? grid_time : next_grid;
-    s1_prev_reg       <= pop_coarse - end_prev_reg;
-    s1_cur_reg        <= pop_coarse - end_cur_reg;
+    s1_end_prev_reg   <= end_prev_reg;
+    s1_end_cur_reg    <= end_cur_reg;
     s1_tick_seen_reg  <= tick_seen_reg;
     s1_prev_valid_reg <= end_prev_valid_reg;
   end
 
+  // Distances of the sampling count from the window ends, whose signs
+  // place the record in acquisition.
+  wire [`SKD_COARSE_W-1:0] s1_coarse = s1_rec_reg[REC_W-3-:`SKD_COARSE_W];
+  wire [             31:0] prev_distance = s1_coarse - s1_end_prev_reg;
+  wire [             31:0] cur_distance = s1_coarse - s1_end_cur_reg;
+  wire [             61:0] unused_distance_bits = {prev_distance[30:0], cur_distance[30:0]};
+
   // OFFSET FROM THE GRID TIME
-  wire [47:0] offset;
-  wire        offset_far;
+  wire [             47:0] offset;
+  wire                     offset_far;
 
   skd_gref_time_diff u_offset (
       .clk   (clk),
@@ -359,8 +341,8 @@ module skd_gref (
     s1_rec_reg,
     s1_tick_seen_reg,
     s1_prev_valid_reg,
-    s1_prev_reg[31],
-    s1_cur_reg[31]
+    prev_distance[31],
+    cur_distance[31]
   };
 
   always @(posedge clk) begin
@@ -390,7 +372,7 @@ module skd_gref (
 
   // WINDOW AND NEAREST-GRID COMPARES
   wire [63:0] window_eff;
-  wire [63:0] gate_used;
+  wire [47:0] gate_used;
   wire [63:0] offset_wide = {{16{offset[47]}}, offset};
   wire [63:0] window_low;
   wire [63:0] window_high;
@@ -405,10 +387,12 @@ module skd_gref (
       .sum(window_eff)
   );
 
-  skd_gref_add u_gate_used (
+  skd_gref_add #(
+      .WIDTH(48)
+  ) u_gate_used (
       .clk(clk),
-      .a  ({32'd0, cfg_gate}),
-      .b  ({16'd0, hold_extra}),
+      .a  ({16'd0, cfg_gate}),
+      .b  (hold_extra),
       .sub(1'b0),
       .sum(gate_used)
   );
@@ -444,6 +428,9 @@ module skd_gref (
       .sub(1'b1),
       .sum(half_high)
   );
+
+  // Only the signs of the window sums are used.
+  wire [    125:0] unused_window_bits = {window_low[62:0], window_high[62:0]};
 
   // CLASSIFY, STAGE 6
   wire             c_valid = s6_reg[CARRY_W-1];
@@ -538,7 +525,7 @@ module skd_gref (
       .predicted        (predicted),
       .window           (cfg_window),
       .growth           (cfg_growth),
-      .gate_used        (gate_used[47:0]),
+      .gate_used        (gate_used),
       .interval_fine    (interval_fine),
       .hold_count       (cfg_hold_count),
       .lock_count       (cfg_lock_count),

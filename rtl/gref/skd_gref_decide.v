@@ -154,9 +154,9 @@ module skd_gref_decide (
   wire [63:0] gate_high;
   wire [63:0] lock_low;
   wire [63:0] lock_high;
-  wire [63:0] time_sum;
-  wire [63:0] sec_sum;
-  wire [63:0] hold_sum;
+  wire [47:0] time_sum;
+  wire [47:0] sec_sum;
+  wire [47:0] hold_sum;
 
   skd_gref_add u_shift (
       .clk(clk),
@@ -223,36 +223,53 @@ module skd_gref_decide (
   );
 
   // CORRECTED TIME OF DAY
-  wire [45:0] ns_frac = time_reg[`SKD_TIME_NS_LSB+`SKD_NS_W-1:0];
+  // The corrected nanoseconds lie within one second of the field, so the
+  // three candidates are formed modulo 2^30 and picked one stage later.
+  localparam NS_W = `SKD_NS_W;
+  localparam SEC_W = `SKD_SEC_W;
 
-  skd_gref_add u_time (
+  wire [45:0] ns_frac = time_reg[`SKD_TIME_NS_LSB+NS_W-1:0];
+
+  skd_gref_add #(
+      .WIDTH(48)
+  ) u_time (
       .clk(clk),
-      .a  ({18'd0, ns_frac}),
-      .b  (corr_wide),
+      .a  ({2'b00, ns_frac}),
+      .b  (corr_wide[47:0]),
       .sub(1'b0),
       .sum(time_sum)
   );
 
-  reg        time_neg_reg;
-  reg        time_over_reg;
-  reg [31:0] ns_fixed_reg;
+  wire [    31:0] time_ns = time_sum[47:16];
+
+  reg             time_neg_reg;
+  reg             time_over_reg;
+  reg  [NS_W-1:0] ns_same_reg;
+  reg  [NS_W-1:0] ns_plus_reg;
+  reg  [NS_W-1:0] ns_minus_reg;
+  reg  [NS_W-1:0] ns_fixed_reg;
 
   always @(posedge clk) begin
-    time_neg_reg  <= time_sum[63];
-    time_over_reg <= ~time_sum[63] && (time_sum[47:16] >= NS_PER_SEC);
+    time_neg_reg  <= time_ns[31];
+    time_over_reg <= ~time_ns[31] && (time_ns >= NS_PER_SEC);
+    ns_same_reg   <= time_ns[NS_W-1:0];
+    ns_plus_reg   <= time_ns[NS_W-1:0] + NS_PER_SEC[NS_W-1:0];
+    ns_minus_reg  <= time_ns[NS_W-1:0] - NS_PER_SEC[NS_W-1:0];
     if (time_neg_reg) begin
-      ns_fixed_reg <= time_sum[47:16] + NS_PER_SEC;
+      ns_fixed_reg <= ns_plus_reg;
     end else if (time_over_reg) begin
-      ns_fixed_reg <= time_sum[47:16] - NS_PER_SEC;
+      ns_fixed_reg <= ns_minus_reg;
     end else begin
-      ns_fixed_reg <= time_sum[47:16];
+      ns_fixed_reg <= ns_same_reg;
     end
   end
 
-  skd_gref_add u_sec (
+  skd_gref_add #(
+      .WIDTH(SEC_W)
+  ) u_sec (
       .clk(clk),
-      .a  ({16'd0, time_reg[`SKD_TIME_SEC_LSB+:`SKD_SEC_W]}),
-      .b  ((time_neg_reg | time_over_reg) ? 64'd1 : 64'd0),
+      .a  (time_reg[`SKD_TIME_SEC_LSB+:SEC_W]),
+      .b  ({{(SEC_W - 1) {1'b0}}, time_neg_reg | time_over_reg}),
       .sub(time_neg_reg),
       .sum(sec_sum)
   );
@@ -270,10 +287,12 @@ module skd_gref_decide (
   reg [47:0] hold_extra_reg;
   reg [15:0] hold_epochs_reg;
 
-  skd_gref_add u_hold (
+  skd_gref_add #(
+      .WIDTH(48)
+  ) u_hold (
       .clk(clk),
-      .a  ({16'd0, hold_extra_reg}),
-      .b  ({32'd0, growth}),
+      .a  (hold_extra_reg),
+      .b  ({16'd0, growth}),
       .sub(1'b0),
       .sum(hold_sum)
   );
@@ -284,7 +303,7 @@ module skd_gref_decide (
   wire        epoch_valid = found_reg & corr_found_reg & (acquiring | gate_ok);
   wire        good_done = ({1'b0, good_reg} + 9'd1) >= {1'b0, lock_count};
   wire        bad_done = ({1'b0, bad_reg} + 9'd1) >= {1'b0, hold_count};
-  wire [47:0] hold_grown = (hold_sum[47:46] != 2'b00) ? hold_extra_reg : hold_sum[47:0];
+  wire [47:0] hold_grown = (hold_sum[47:46] != 2'b00) ? hold_extra_reg : hold_sum;
 
   reg  [ 1:0] mode_next;
   reg  [ 7:0] good_next;
@@ -433,10 +452,15 @@ module skd_gref_decide (
         };
         m_ref_coarse <= coarse_reg;
         m_ref_offset <= ref_offset_reg;
-        m_ref_time <= {sec_sum[`SKD_SEC_W-1:0], ns_fixed_reg[`SKD_NS_W-1:0], time_sum[15:0]};
+        m_ref_time <= {sec_sum, ns_fixed_reg, time_sum[15:0]};
       end
     end
   end
+
+  // Only the signs of the window and gate sums are used, and the busy flag
+  // is watched by the bound checker.
+  wire [251:0] unused_sum_bits = {gate_low[62:0], gate_high[62:0], lock_low[62:0], lock_high[62:0]};
+  wire unused_busy = busy_reg;
 
   assign force_taken       = decide_now & force_acquire;
   assign close_set         = decide_now;

@@ -130,6 +130,7 @@ module skd_gref_regs (
   wire        host_req = active & s_reg_req;
   wire        host_write = host_req & s_reg_write;
   wire [ 9:0] host_addr = {s_reg_addr[9:2], 2'b00};
+  wire        unused_byte_bits = ^s_reg_addr[1:0];  // whole words only
   wire        config_write = host_write && (host_addr >= REG_WINDOW) && (host_addr <= REG_COUNTS);
 
   assign corr_push = host_write && (host_addr == REG_CORRECTION);
@@ -265,7 +266,7 @@ module skd_gref_regs (
     for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
       if (rst) begin
         counter_reg[i] <= 32'd0;
-      end else if (host_write && host_addr == REG_COUNTER_BASE + 4 * i) begin
+      end else if (host_write && host_addr == REG_COUNTER_BASE + 10'd4 * i[9:0]) begin
         counter_reg[i] <= {31'd0, events[i]};
       end else if (events[i] && counter_reg[i] != 32'hFFFF_FFFF) begin
         counter_reg[i] <= counter_reg[i] + 32'd1;

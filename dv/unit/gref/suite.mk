@@ -1,5 +1,7 @@
 TOPLEVEL := skd_gref
+TIMEOUT  := 1200
 SOURCES  := rtl/common/skd_fifo.v rtl/gref/skd_gref_add.v rtl/gref/skd_gref_time_diff.v \
+            rtl/gref/skd_gref_grid.v \
             rtl/gref/skd_gref_corr.v rtl/gref/skd_gref_decide.v rtl/gref/skd_gref_regs.v \
             rtl/gref/skd_gref.v
 CHECKERS := dv/checkers/skd_fifo_checker.sv dv/checkers/skd_common_bind.sv \

@@ -11,6 +11,7 @@ FINE_PER_SEC = 1_000_000_000 * FINE_PER_NS
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 DECIDE_CYCLES = 96
+CLASSIFY_CYCLES = 7  # record presented to its EARLY or DUPLICATE count, queue idle
 
 MODE_TRACK, MODE_ACQUIRE, MODE_HOLDOVER = 0, 1, 2
 
@@ -88,6 +89,7 @@ class GrefModel:
         self.deadline_cycle = None
         self.start_cycle = None
         self.decisions = []
+        self.due_counts = []  # (cycle, counter name)
 
     # CONFIGURATION
     def write_config(self, **fields):
@@ -138,30 +140,40 @@ class GrefModel:
                "time": time_fine, "shift": False}
         far = time_fine // FINE_PER_SEC - grid // FINE_PER_SEC not in (-1, 0, 1)
         if far:
-            self.counters["early"] += 1
+            self.count_later(arrival, "early")
         elif self.mode == MODE_ACQUIRE:
             after_prev = self.end_prev is None or signed(coarse - self.end_prev, 32) >= 0
             beyond = after_tick and signed(coarse - self.end_cur, 32) >= 0
             half = self.interval_fine // 2
             rec["nearest"] = -1 if offset + half <= 0 else (1 if offset - half > 0 else 0)
             if after_prev and not beyond:
-                self.take("cur", rec)
+                self.take(arrival, "cur", rec)
             elif after_prev and beyond:
-                self.take("next", rec)
+                self.take(arrival, "next", rec)
             else:
-                self.counters["early"] += 1
+                self.count_later(arrival, "early")
         else:
             rec["nearest"] = 0
             if abs(offset) <= self.active.window + self.hold_extra:
-                self.take("cur", rec)
+                self.take(arrival, "cur", rec)
             else:
-                self.counters["early"] += 1
+                self.count_later(arrival, "early")
 
-    def take(self, slot, rec):
+    def take(self, arrival, slot, rec):
         if getattr(self, slot) is None:
             setattr(self, slot, rec)
         else:
-            self.counters["duplicate"] += 1
+            self.count_later(arrival, "duplicate")
+
+    def count_later(self, arrival, name):
+        self.due_counts.append((arrival + CLASSIFY_CYCLES, name))
+
+    def apply_counts(self, cycle):
+        # Runs after the host writes of the cycle, so an event in the cycle
+        # of a clear leaves the counter at one.
+        for due, name in [c for c in self.due_counts if c[0] <= cycle]:
+            self.counters[name] += 1
+        self.due_counts = [c for c in self.due_counts if c[0] > cycle]
 
     # DECISION
     def close(self):
@@ -276,6 +288,7 @@ class GrefBench:
         self.tag = 0
         self.ls_pending = {}
         self.reg_pending = {}
+        self.lost = set()  # arrival cycles of records that find the queue full
 
     # TIME
     def tod3(self, cycle):
@@ -350,7 +363,9 @@ class GrefBench:
                 dut.s_gnss_fine.value = fine
                 dut.s_gnss_latency.value = latency
                 dut.s_gnss_time.value = to_time(time_fine)
-                if n >= 1:
+                if n >= 1 and n in self.lost:
+                    self.model.counters["lost"] += 1
+                elif n >= 1:
                     self.model.record(n, coarse, fine, latency, time_fine)
             op = self.reg_ops.pop(n, None)
             dut.s_reg_req.value = int(op is not None)
@@ -375,6 +390,7 @@ class GrefBench:
                         self.model.predicted = data & MASK64
                     if not write:
                         self.ls_pending[n + 2] = addr
+            self.model.apply_counts(n)
             if self.model.close_cycle == n and self.model.tick is not None:
                 self.model.close()
                 self.model.close_cycle = None
@@ -432,6 +448,8 @@ class GrefBench:
         return value
 
     async def read_reg(self, addr):
+        # Acknowledges of earlier writes (corrections of a plan) are dropped.
+        self.reg_results.clear()
         self.reg(self.cycle, False, addr)
         while self.reg_results == []:
             await self.run(1)
@@ -440,6 +458,7 @@ class GrefBench:
         return value, err
 
     async def write_reg(self, addr, data):
+        self.reg_results.clear()
         self.reg(self.cycle, True, addr, data)
         while self.reg_results == []:
             await self.run(1)
@@ -658,3 +677,128 @@ async def reset_in_traffic(dut):
         noise = saw()
         await bench2.run_epoch([("pulse", phase + noise), ("corr", -noise, 0)], f"after {index}")
     assert bench2.model.mode == MODE_TRACK
+
+
+async def lock(bench, phase, epochs=3):
+    for index in range(epochs):
+        noise = saw()
+        await bench.run_epoch([("pulse", phase + noise), ("corr", -noise, -200), ("predict", phase)],
+                              f"lock {index}")
+    assert bench.model.mode == MODE_TRACK, "no lock"
+
+
+@cocotb.test()
+async def correction_deadline(dut):
+    """Corrections at and just after the deadline while the window is still open."""
+    start_watchdog(dut.clk, 200000)
+    random.seed(14)
+    bench = await open_bench(dut)
+    m = bench.model
+    await bench.write_reg(REG_DEADLINE, 150)
+    await bench.write_reg(REG_COUNTS, (2 << 8) | 3)
+    phase = 40 * FINE_PER_NS
+    await bench.run_epoch([], "apply")
+    assert m.active.close > m.active.deadline + 50
+    await lock(bench, phase)
+
+    noise = saw()
+    decision = await bench.run_epoch([("pulse", phase + noise), ("corr", -noise, 150)], "at the deadline")
+    assert decision["status"] >> 4 & 1 == 1, "correction at the deadline not taken"
+    noise = saw()
+    decision = await bench.run_epoch([("pulse", phase + noise, 40), ("corr", -noise, 151)],
+                                     "one cycle after the deadline")
+    assert decision["status"] >> 4 & 1 == 0, "correction after the deadline taken"
+    assert m.counters["no_corr"] == 1 and m.counters["stale"] == 1
+    noise = saw()
+    await bench.run_epoch([("pulse", phase + noise), ("corr", -noise, 100)], "after the late one")
+    assert m.mode == MODE_TRACK
+
+
+@cocotb.test()
+async def force_acquire(dut):
+    """CTRL.ACQUIRE from tracking and from holdover, then a new lock."""
+    start_watchdog(dut.clk, 300000)
+    random.seed(15)
+    bench = await open_bench(dut)
+    m = bench.model
+    await bench.write_reg(REG_COUNTS, (2 << 8) | 2)
+    await bench.write_reg(REG_GROWTH, 5 * FINE_PER_NS)
+    phase = 25 * FINE_PER_NS
+    await bench.run_epoch([], "apply")
+    await lock(bench, phase)
+
+    # FROM TRACKING
+    await bench.write_reg(REG_CTRL, 1)
+    value, _ = await bench.read_reg(REG_CTRL)
+    assert value == 1, "ACQUIRE not pending"
+    events_before = len(bench.events)
+    noise = saw()
+    await bench.run_epoch([("pulse", phase + noise), ("corr", -noise, -100)], "forced from tracking")
+    assert m.mode == MODE_ACQUIRE
+    assert len(bench.events) == events_before, "forced acquisition raised an event"
+    value, _ = await bench.read_reg(REG_CTRL)
+    assert value == 0, "ACQUIRE still pending after the decision"
+    await lock(bench, phase, epochs=2)
+
+    # FROM HOLDOVER
+    for index in range(3):
+        await bench.run_epoch([], f"outage {index}")
+    assert m.mode == MODE_HOLDOVER and m.hold_extra > 0
+    await bench.write_reg(REG_CTRL, 1)
+    await bench.run_epoch([], "forced from holdover")
+    assert m.mode == MODE_ACQUIRE and m.hold_extra == 0
+    extra = await bench.read_ls(0x045)
+    assert extra == 0, f"holdover widening {extra} after a forced acquisition"
+    await lock(bench, phase, epochs=2)
+
+
+@cocotb.test()
+async def counter_clear_meets_event(dut):
+    """A counter clear one cycle before, in and after the cycle of an EARLY event."""
+    start_watchdog(dut.clk, 200000)
+    random.seed(16)
+    bench = await open_bench(dut)
+    m = bench.model
+    await bench.write_reg(REG_COUNTS, (2 << 8) | 2)
+    phase = 20 * FINE_PER_NS
+    await bench.run_epoch([], "apply")
+    await lock(bench, phase, epochs=2)
+    for delta in (-1, 0, 1, 0, 2, -2):
+        grid = bench.next_grid
+        arrival = bench.pulse(grid - 3000 * FINE_PER_NS, delay=80)
+        bench.reg(arrival + CLASSIFY_CYCLES + delta, True, REG_COUNTER_BASE, 0)
+        noise = saw()
+        await bench.run_epoch([("pulse", grid + phase + noise), ("corr", -noise, 50)], f"clear at {delta:+d}")
+        assert m.counters["early"] == (1 if delta <= 0 else 0)
+        value, _ = await bench.read_reg(REG_COUNTER_BASE)
+        assert value == m.counters["early"], f"EARLY {value} after a clear at {delta:+d}"
+
+
+@cocotb.test()
+async def queue_overflow(dut):
+    """A burst of records while a decision holds the input queue: seven wait and the rest are lost."""
+    start_watchdog(dut.clk, 200000)
+    random.seed(17)
+    bench = await open_bench(dut)
+    m = bench.model
+    await bench.write_reg(REG_COUNTS, (2 << 8) | 2)
+    phase = 20 * FINE_PER_NS
+    await bench.run_epoch([], "apply")
+    await lock(bench, phase, epochs=2)
+    grid = bench.next_grid
+    tick = bench.tick_cycle(grid)
+    close = tick + m.active.close
+    for index in range(12):
+        arrival = close + 2 + index
+        time_fine = grid + 500 * FINE_PER_NS + index * 64
+        edge = bench.cycle_of_time(time_fine + 1000)
+        bench.pulse(time_fine, latency=1000, delay=arrival - edge - 3)
+        if index >= 7:
+            bench.lost.add(arrival)
+    noise = saw()
+    await bench.run_epoch([("pulse", grid + phase + noise), ("corr", -noise, 50)], "burst after the close")
+    noise = saw()
+    await bench.run_epoch([("pulse", bench.next_grid + phase + noise), ("corr", -noise, 50)], "after the burst")
+    assert m.counters["lost"] == 5 and m.counters["early"] >= 7
+    value, _ = await bench.read_reg(REG_COUNTER_BASE + 28)
+    assert value == 5, f"LOST {value}"
