@@ -3,7 +3,7 @@ import sys
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "avar"))
 from avar_math import FINE_PER_NS, aging, f32_bits, to_fine, white_fm, white_pm  # noqa: E402
@@ -31,13 +31,19 @@ async def ensemble_state(bench):
     return signed64(low | high << 32) / 2**32, weights, drops
 
 
-async def count_pulses(signal, counts):
+async def count_pulses(clk, signal, counts):
+    # Two drops in consecutive cycles give two pulses back to back, so the
+    # cycles with the signal high are counted, not its rising edges.
     while True:
         await RisingEdge(signal)
-        counts.append(1)
+        while True:
+            await FallingEdge(clk)
+            if not int(signal.value):
+                break
+            counts.append(1)
 
 
-async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32):
+async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity=None):
     bench = StatBench(dut, interval_us)
     await bench.start(gain=GAIN, dac_base=DAC_BASE)
     await bench.reg(WINDOW_ENS, 0x000, cap)
@@ -52,21 +58,23 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32):
     drops = []
     worst = 0.0
     pulses = []
-    cocotb.start_soon(count_pulses(dut.member_drop, pulses))
+    cocotb.start_soon(count_pulses(dut.clk, dut.member_drop, pulses))
     for epoch in range(len(x_ag)):
         if epoch % 37 == 20:
             dac += int(rng.integers(-400, 400))
         fine = to_fine([x_ag[epoch], x_bg[epoch], x_ab[epoch]])
-        await bench.epoch(fine, 7, dac_prev=dac)
+        valid = validity[epoch] if validity else 7
+        await bench.epoch(fine, valid, dac_prev=dac)
         words = [await bench.reg(WINDOW_AVAR, 0x100 + 4 * j) for j in (3, 4, 6)]
         sigma2 = [np.frombuffer(np.uint32(w).tobytes(), np.float32)[0] for w in words[:2]]
-        reference.epoch(*[f / FINE_PER_NS for f in fine], 7, [float(s) for s in sigma2],
+        reference.epoch(*[f / FINE_PER_NS for f in fine], valid, [float(s) for s in sigma2],
                         words[2], dac)
         phase, weights, drop = await ensemble_state(bench)
         error = abs(phase - reference.x0)
         worst = max(worst, error)
         assert error < LIMIT_NS, f"epoch {epoch}: ensemble {phase:.6f} ns, model {reference.x0:.6f}"
-        assert sum(weights) == ONE, f"epoch {epoch}: weights {weights}"
+        expected_sum = 0 if reference.coast else ONE
+        assert sum(weights) == expected_sum, f"epoch {epoch}: weights {weights}"
         assert await bench.reg(WINDOW_ENS, 0x018) >> 16 & 1 == 0, "weight-sum error flagged"
         assert drop == reference.drop, f"epoch {epoch}: drops {drop}, model {reference.drop}"
         for got, want in zip(weights, reference.w):
@@ -115,3 +123,24 @@ async def step_in_b_with_cap(dut):
     assert pulses == 1, f"{pulses} member_drop pulses"
     assert await bench.reg(WINDOW_ENS, 0x060) == 0
     assert await bench.reg(WINDOW_ENS, 0x064) == 1
+
+
+@cocotb.test()
+async def coast_without_gnss(dut):
+    """No GNSS and a step in B: both members are dropped and the ensemble coasts."""
+    epochs = min(EPOCHS, 120)
+    start_watchdog(dut.clk, epochs * 4000 + 10000)
+    rng = np.random.default_rng(13)
+    tau0 = 1e9
+    step_at = epochs - 30
+    n = np.arange(epochs)
+    gnss = white_pm(rng, epochs, 0.05)
+    a = white_fm(rng, epochs, tau0, 5e-11)
+    b = white_fm(rng, epochs, tau0, 2e-10)
+    b = b + np.where(n > step_at, (n - step_at) * 1e-8 * tau0, 0.0)
+    validity = [7 if epoch < step_at - 5 else 4 for epoch in range(epochs)]
+    _, history, pulses = await run(dut, 1000000, ONE, (a - gnss, b - gnss, a - b),
+                                   floor=1e-21, min_pairs=64, validity=validity)
+    weights, drop = history[step_at + 1]
+    assert weights == [0, 0] and drop[0] > 0 and drop[1] > 0, f"no coast: {weights} {drop}"
+    assert pulses == 2, f"{pulses} member_drop pulses"
