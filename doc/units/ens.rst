@@ -185,7 +185,8 @@ Limits
   interval, which is also the resolution of r42 there.
 - Three saturating steps can set the sequencer's saturation flags: X_B =
   -x_AB in 2^-32 ns (SHIFT, once abs(x_AB) reaches 2.1 s), V from a variance
-  above about 1e-2 at a 1 s interval (SHIFT), and k^2 V in the step test once
+  above about 3e-14 at a 1 s interval or 3e-4 at 10 us (SHIFT, V reaches
+  2^15 ns^2), and k^2 V in the step test once
   the member's deviation per epoch exceeds about 37 ns at k = 5 (MUL). The
   value saturates and the test still works.
 - The program handles two members. The unit and the check handle
