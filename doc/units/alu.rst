@@ -8,9 +8,9 @@ starts at ROM address 0 on every ``program_start`` pulse and runs until it
 issues ``end``.
 
 We chose assembler-checked scheduling over an interlock. The hardware never
-stalls and never forwards a result, so every operation has a fixed latency and
-the assembler refuses a program that reads a result too early or lets two
-writes of one register land out of order.
+stalls, so every operation has a fixed latency and the assembler refuses a
+program that reads a result too early or lets two writes of one register land
+out of order.
 
 Datapath
 --------
@@ -29,16 +29,21 @@ Pipeline and latencies
 
 An instruction is decoded and reads its registers in the issue cycle D, then
 passes through the execute stages E1 to E4. Adds, logic, compares, shifts and
-bit counts write the register file at the end of E2. Multiplies and loads
-write it at the end of E4, through a second write port.
+bit counts have their result at the end of E2. Multiplies and loads have it at
+the end of E4 and use a second write port. Each port holds its result in a
+write-back register for one cycle before the register file takes it, and a read
+in that cycle is served from the write-back register. The latencies below
+include this.
 
 ============================== ======== =========================================
 class                          latency  stages
 ============================== ======== =========================================
-A (add, logic, shift, compare) 3        E1 low 32 bits, E2 high 32 bits and carry
-M (``mul``, ``mulsl``)         5        E1 four 16x16 products, E2 partial-product
-                                        compression and low add, E3 high add,
-                                        E4 post-shift and saturation
+A (add, logic, shift, compare) 3        D addend and its inversion, E1 low 32
+                                        bits, E2 high 32 bits and carry
+M (``mul``, ``mulsl``)         5        D operand halves, E1 eight products of
+                                        17 bits by 10 or 8, E2 compression to two
+                                        rows, E3 low and high adds, E4 carry
+                                        select, post-shift and saturation
 L (``ld``)                     5        E1 address, E2 ``m_ls_rd``, E4 data
 carry flag ``C``               3        as class A
 ============================== ======== =========================================

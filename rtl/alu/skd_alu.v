@@ -79,6 +79,11 @@ module skd_alu (
   reg [DATA_W-1:0] e1_a_reg;
   reg [DATA_W-1:0] e1_b_reg;
   reg [31:0] e1_imm_reg;
+  reg [DATA_W-1:0] e1_addend_reg;
+  reg e1_subtract_reg;
+  reg e1_carry_in_reg;
+  reg [31:0] e1_half_a_reg;
+  reg [31:0] e1_half_b_reg;
 
   // LOAD PIPELINE (E2 to E4)
   reg load_e2_reg;
@@ -127,6 +132,12 @@ module skd_alu (
   wire op_branch = (op >= `SKD_OP_BEQZ) && (op <= `SKD_OP_BGTZ);
   wire op_exec = (op >= `SKD_OP_ADD) && (op <= `SKD_OP_RSEED);
   wire op_mul = (op == `SKD_OP_MUL) || (op == `SKD_OP_MULSL);
+  wire op_immediate = (op == `SKD_OP_ADDI) || (op == `SKD_OP_ANDI) ||
+                      (op == `SKD_OP_ORI) || (op == `SKD_OP_XORI);
+  wire op_subtract = (op == `SKD_OP_SUB) || (op == `SKD_OP_SUBS) || (op == `SKD_OP_SUBC) ||
+                     (op == `SKD_OP_SBC) || (op == `SKD_OP_SLT) || (op == `SKD_OP_SLTU) ||
+                     (op == `SKD_OP_MIN) || (op == `SKD_OP_MAX);
+  wire op_carry_in = (op == `SKD_OP_ADC) || (op == `SKD_OP_SBC);
 
   // A conditional branch resolves in E1 and annuls the instruction in D.
   wire [DATA_W-1:0] e1_a = e1_a_reg;
@@ -261,6 +272,7 @@ module skd_alu (
 
   skd_alu_regfile u_regfile (
       .clk         (clk),
+      .rst         (rst),
       .read_a_addr (ra),
       .read_a_data (read_a_data),
       .read_b_addr (rb),
@@ -290,12 +302,21 @@ module skd_alu (
     end
   end
 
+  // The addend of the adder and the multiplier halves are chosen here, so
+  // that E1 starts its add and its products straight from registers.
+  wire [DATA_W-1:0] addend = op_immediate ? {{32{imm[31]}}, imm} : read_b_data;
+
   always @(posedge clk) begin
-    e1_op_reg  <= op;
-    e1_rd_reg  <= rd;
-    e1_a_reg   <= read_a_data;
-    e1_b_reg   <= read_b_data;
-    e1_imm_reg <= imm;
+    e1_op_reg       <= op;
+    e1_rd_reg       <= rd;
+    e1_a_reg        <= read_a_data;
+    e1_b_reg        <= read_b_data;
+    e1_imm_reg      <= imm;
+    e1_addend_reg   <= op_subtract ? ~addend : addend;
+    e1_subtract_reg <= op_subtract;
+    e1_carry_in_reg <= op_carry_in;
+    e1_half_a_reg   <= imm[`SKD_ALU_SEL_A_HIGH] ? read_a_data[63:32] : read_a_data[31:0];
+    e1_half_b_reg   <= imm[`SKD_ALU_SEL_B_HIGH] ? read_b_data[63:32] : read_b_data[31:0];
   end
 
   // CLASS A
@@ -311,6 +332,9 @@ module skd_alu (
       .rd         (e1_rd_reg),
       .operand_a  (e1_a_reg),
       .operand_b  (e1_b_reg),
+      .addend     (e1_addend_reg),
+      .subtract   (e1_subtract_reg),
+      .carry_in   (e1_carry_in_reg),
       .imm        (e1_imm_reg),
       .carry      (carry_reg),
       .write_en   (exec_write_en),
@@ -335,11 +359,11 @@ module skd_alu (
       .rst         (rst),
       .issue       (e1_mul_reg),
       .saturate    (e1_op_reg == `SKD_OP_MULSL),
-      .select_a    (e1_imm_reg[`SKD_ALU_SEL_A]),
-      .select_b    (e1_imm_reg[`SKD_ALU_SEL_B]),
+      .signed_a    (e1_imm_reg[`SKD_ALU_SEL_A_SIGNED]),
+      .signed_b    (e1_imm_reg[`SKD_ALU_SEL_B_SIGNED]),
       .shift       (e1_imm_reg[`SKD_ALU_MUL_SHIFT]),
-      .operand_a   (e1_a_reg),
-      .operand_b   (e1_b_reg),
+      .half_a      (e1_half_a_reg),
+      .half_b      (e1_half_b_reg),
       .result_valid(mul_valid),
       .result      (mul_result),
       .clamped     (mul_clamped)
@@ -422,17 +446,11 @@ module skd_alu (
       last_cycles_reg   <= {CYCLE_W{1'b0}};
       worst_cycles_reg  <= {CYCLE_W{1'b0}};
     end else begin
-      // status bits, write one to clear
-      if (start_overrun) begin
-        overrun_seen_reg <= 1'b1;
-      end else if (status_write && s_reg_wdata[STATUS_OVERRUN]) begin
-        overrun_seen_reg <= 1'b0;
-      end
-      if (run_timeout) begin
-        timeout_seen_reg <= 1'b1;
-      end else if (status_write && s_reg_wdata[STATUS_TIMEOUT]) begin
-        timeout_seen_reg <= 1'b0;
-      end
+      // status bits, write one to clear, an event in the same cycle wins
+      overrun_seen_reg <= start_overrun ||
+          (overrun_seen_reg && !(status_write && s_reg_wdata[STATUS_OVERRUN]));
+      timeout_seen_reg <= run_timeout ||
+          (timeout_seen_reg && !(status_write && s_reg_wdata[STATUS_TIMEOUT]));
 
       // counters saturate and clear on any write, an event in the same cycle wins
       if (start_overrun) begin

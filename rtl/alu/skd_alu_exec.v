@@ -9,6 +9,9 @@ module skd_alu_exec (
     input  wire [               5:0] rd,
     input  wire [              63:0] operand_a,
     input  wire [              63:0] operand_b,
+    input  wire [              63:0] addend,       // operand b or imm, inverted to subtract
+    input  wire                      subtract,
+    input  wire                      carry_in,     // adds the carry flag
     input  wire [              31:0] imm,
     input  wire                      carry,
     output wire                      write_en,     // E2
@@ -33,12 +36,6 @@ module skd_alu_exec (
   localparam [WORD_W-1:0] MIN_VALUE = {1'b1, {(WORD_W - 1) {1'b0}}};
 
   // STAGE E1: DECODE
-  wire op_immediate = (op == `SKD_OP_ADDI) || (op == `SKD_OP_ANDI) ||
-                      (op == `SKD_OP_ORI) || (op == `SKD_OP_XORI);
-  wire op_subtract = (op == `SKD_OP_SUB) || (op == `SKD_OP_SUBS) || (op == `SKD_OP_SUBC) ||
-                     (op == `SKD_OP_SBC) || (op == `SKD_OP_SLT) || (op == `SKD_OP_SLTU) ||
-                     (op == `SKD_OP_MIN) || (op == `SKD_OP_MAX);
-  wire op_carry_in = (op == `SKD_OP_ADC) || (op == `SKD_OP_SBC);
   wire op_sets_carry = (op == `SKD_OP_ADDC) || (op == `SKD_OP_ADC) ||
                        (op == `SKD_OP_SUBC) || (op == `SKD_OP_SBC);
   wire op_shift_saturate = (op == `SKD_OP_SHLS) || (op == `SKD_OP_SHLSV);
@@ -60,11 +57,9 @@ module skd_alu_exec (
 
   // STAGE E1: LOW ADD
   wire [WORD_W-1:0] immediate = {{HALF_W{imm[31]}}, imm};
-  wire [WORD_W-1:0] addend = op_immediate ? immediate : operand_b;
-  wire [WORD_W-1:0] addend_signed = op_subtract ? ~addend : addend;
-  wire carry_low_in = op_carry_in ? (carry ^ op_subtract) : op_subtract;
-  wire [  HALF_W:0] low_sum = {1'b0, operand_a[31:0]} + {1'b0, addend_signed[31:0]} +
-                              {{HALF_W{1'b0}}, carry_low_in};
+  wire carry_low_in = carry_in ? (carry ^ subtract) : subtract;
+  wire [HALF_W:0] low_sum = {1'b0, operand_a[31:0]} + {1'b0, addend[31:0]} +
+                            {{HALF_W{1'b0}}, carry_low_in};
 
   // STAGE E1: SHIFTS
   wire [AMOUNT_W-1:0] amount = op_shift_variable ? operand_b[AMOUNT_W-1:0] : {1'b0, imm[5:0]};
@@ -192,11 +187,11 @@ module skd_alu_exec (
     op_reg             <= op;
     result_select_reg  <= result_select;
     sets_carry_reg     <= op_sets_carry;
-    subtract_reg       <= op_subtract;
+    subtract_reg       <= subtract;
     low_reg            <= low_sum[HALF_W-1:0];
     low_carry_reg      <= low_sum[HALF_W];
     high_a_reg         <= operand_a[63:32];
-    high_b_reg         <= addend_signed[63:32];
+    high_b_reg         <= addend[63:32];
     operand_a_reg      <= operand_a;
     operand_b_reg      <= operand_b;
     other_reg          <= other;
@@ -206,8 +201,12 @@ module skd_alu_exec (
   end
 
   // STAGE E2: HIGH ADD
-  wire [HALF_W:0] high_sum = {1'b0, high_a_reg} + {1'b0, high_b_reg} +
-                             {{HALF_W{1'b0}}, low_carry_reg};
+  // Both carries into the high half are added beside each other, and the
+  // registered low carry picks one, so it does not start the carry chain.
+  // x + y + 1 is taken as ~(~x + ~y), which keeps it a plain two-input add.
+  wire [HALF_W:0] high_sum_plain = {1'b0, high_a_reg} + {1'b0, high_b_reg};
+  wire [HALF_W:0] high_sum_inverted = {1'b1, ~high_a_reg} + {1'b1, ~high_b_reg};
+  wire [HALF_W:0] high_sum = low_carry_reg ? ~high_sum_inverted : high_sum_plain;
   wire [WORD_W-1:0] sum = {high_sum[HALF_W-1:0], low_reg};
   wire carry_out = high_sum[HALF_W];
   wire overflow = (high_a_reg[31] == high_b_reg[31]) && (high_sum[31] != high_a_reg[31]);

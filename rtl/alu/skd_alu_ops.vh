@@ -10,8 +10,10 @@
 `define SKD_ALU_RA          37:32
 `define SKD_ALU_IMM         31:0
 `define SKD_ALU_RB          5:0
-`define SKD_ALU_SEL_A       7:6
-`define SKD_ALU_SEL_B       9:8
+`define SKD_ALU_SEL_A_HIGH  6
+`define SKD_ALU_SEL_A_SIGNED 7
+`define SKD_ALU_SEL_B_HIGH  8
+`define SKD_ALU_SEL_B_SIGNED 9
 `define SKD_ALU_MUL_SHIFT   17:12
 `define SKD_ALU_OFFSET      31:20
 `define SKD_ALU_TARGET      31:20
