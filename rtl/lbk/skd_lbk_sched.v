@@ -79,6 +79,7 @@ module skd_lbk_sched #(
   localparam SEC_LOW_W = 32;
   localparam WORD_W = 32;
   localparam HALF_W = 16;
+  localparam REDUCE_HALF_W = 14;
   localparam integer CH_B_INDEX = N_IN + 1;
   localparam [CH_W-1:0] CH_B = CH_B_INDEX[CH_W-1:0];
   localparam [17:0] PERIOD_FINE = `SKD_PERIOD_FINE;
@@ -276,7 +277,22 @@ module skd_lbk_sched #(
       ((guard_free & candidate_onehot_reg) != {N_CH{1'b0}});
   assign fire = state_reg == ST_WAIT && !tick && !window_hit && slot_clear;
   assign rounded_product = product_reg[25:CODE_W] + {{(25 - CODE_W) {1'b0}}, product_reg[CODE_W-1]};
-  assign reduced = {1'b0, remainder_reg} - {1'b0, divisor_reg};
+  // The trial subtraction runs in two halves of 14 bits. The upper half is
+  // formed with and without the borrow of the lower one, and x - y - 1 is
+  // taken as x + ~y, so that each half stays a plain two-input operation.
+  wire [REDUCE_HALF_W:0] reduced_low;
+  wire [REDUCE_HALF_W:0] reduced_high;
+  wire [REDUCE_HALF_W:0] reduced_high_borrow;
+
+  assign reduced_low = {1'b0, remainder_reg[REDUCE_HALF_W-1:0]} -
+      {1'b0, divisor_reg[REDUCE_HALF_W-1:0]};
+  assign reduced_high = {1'b0, remainder_reg[27:REDUCE_HALF_W]} -
+      {1'b0, divisor_reg[27:REDUCE_HALF_W]};
+  assign reduced_high_borrow = {1'b0, remainder_reg[27:REDUCE_HALF_W]} +
+      ~{1'b0, divisor_reg[27:REDUCE_HALF_W]};
+  assign reduced = {
+    reduced_low[REDUCE_HALF_W] ? reduced_high_borrow : reduced_high, reduced_low[REDUCE_HALF_W-1:0]
+  };
   assign skipped = pending_reg | ((state_reg != ST_IDLE) ? candidate_onehot_reg : {N_CH{1'b0}});
 
   always @(posedge clk) begin
