@@ -206,8 +206,9 @@ module skd_tsc_regs #(
   assign capture_drop = capture_drop_reg;
 
   // READ DATA
-  reg [DATA_W-1:0] read_data;
-  reg              read_error;
+  reg     [DATA_W-1:0] read_data;
+  reg                  read_error;
+  integer              read_index;
 
   always @(*) begin
     read_data  = {DATA_W{1'b0}};
@@ -229,7 +230,11 @@ module skd_tsc_regs #(
     end else if (hit_count) begin
       read_data = count_reg[count_index[$clog2(N_COUNT)-1:0]];
     end else if (hit_drop) begin
-      read_data[DROP_W-1:0] = drop_reg[drop_index[$clog2(N_CH)-1:0]];
+      for (read_index = 0; read_index < N_CH; read_index = read_index + 1) begin
+        if (drop_index == read_index[ADDR_W-3:0]) begin
+          read_data[DROP_W-1:0] = drop_reg[read_index];
+        end
+      end
     end else begin
       read_error = 1'b1;
     end

@@ -95,10 +95,12 @@ async def bursts_drop(dut):
 
 @cocotb.test()
 async def same_and_adjacent_periods(dut):
-    """Events in one period and in neighbouring periods, unequal latencies."""
+    """Events in one period and in neighbouring periods, unequal latencies,
+    across a second boundary."""
     start_watchdog(dut.clk, 30000)
     rng = random.Random(13)
-    bench = TscBench(dut, seed=13)
+    # The time of day crosses a second boundary about 960 cycles in.
+    bench = TscBench(dut, t0=(77 * 10**9 + 999_998_000) * 65536, seed=13)
     spread = [0, 16, 3, 9, 12, 7] * 3
     for ch in range(bench.n_ch):
         bench.latency[ch] = spread[ch] * PERIOD_FINE + rng.randrange(PERIOD_FINE)
