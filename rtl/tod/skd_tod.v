@@ -66,6 +66,9 @@ module skd_tod #(
   // Largest slew bound, 2^-12 of P in 2^-48/12 ns units
   localparam [47:0] BOUND_CAP = 48'd1717986918400;
 
+  // The constant functions for reset values use only the low bits of their
+  // wide intermediates.
+  /* verilator lint_off UNUSEDSIGNAL */
   function [29:0] ns_at(input integer k);
     integer whole;
     begin
@@ -83,6 +86,7 @@ module skd_tod #(
       frac16_at = frac[47:32];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // COARSE COUNT
   reg [`SKD_COARSE_W-1:0] coarse_reg;
@@ -100,17 +104,17 @@ module skd_tod #(
   reg bound_error_reg;
   reg host_slew_pend_reg;
   reg [31:0] host_slew_count_reg;
-  reg [47:0] host_slew_rem_reg;
+  reg [43:0] host_slew_rem_reg;  // below the bound, so below 2^41
   reg host_slew_negative_reg;
   reg loop_slew_pend_reg;
   reg [31:0] loop_slew_count_reg;
-  reg [47:0] loop_slew_rem_reg;
+  reg [43:0] loop_slew_rem_reg;
   reg loop_slew_negative_reg;
   reg slew_error_reg;
   reg slew_start_reg;
   reg [31:0] slew_start_count_reg;
   reg slew_start_negative_reg;
-  reg [47:0] slew_rem_reg;
+  reg [43:0] slew_rem_reg;
   reg slew_negative_reg;
   reg [STEP_DONE_DELAY-1:0] step_done_pipe_reg;
 
@@ -151,7 +155,7 @@ module skd_tod #(
   wire shift_apply;
   wire [47:0] shift_sec;
   wire [29:0] shift_ns;
-  wire [31:0] shift_ns_less;
+  wire [29:0] shift_ns_less;
   wire [16:0] shift_intervals;
   wire [16:0] shift_eps_less;
   wire step_applied;
@@ -227,6 +231,10 @@ module skd_tod #(
   wire [47:0] next_bound = take_bound ? bound_pend_value_reg : bound_active_reg;
   wire host_slew_ok = (slew_rem < bound_active_reg);
   wire loop_slew_ok = (loop_slew_rem < bound_active_reg);
+  wire [43:0] start_rem = start_slew ? (start_host_slew ? host_slew_rem_reg : loop_slew_rem_reg) :
+      slew_rem_reg;
+  wire start_negative = start_slew ? (start_host_slew ? host_slew_negative_reg :
+      loop_slew_negative_reg) : slew_negative_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -238,17 +246,17 @@ module skd_tod #(
       bound_error_reg         <= 1'b0;
       host_slew_pend_reg      <= 1'b0;
       host_slew_count_reg     <= 32'd0;
-      host_slew_rem_reg       <= 48'd0;
+      host_slew_rem_reg       <= 44'd0;
       host_slew_negative_reg  <= 1'b0;
       loop_slew_pend_reg      <= 1'b0;
       loop_slew_count_reg     <= 32'd0;
-      loop_slew_rem_reg       <= 48'd0;
+      loop_slew_rem_reg       <= 44'd0;
       loop_slew_negative_reg  <= 1'b0;
       slew_error_reg          <= 1'b0;
       slew_start_reg          <= 1'b0;
       slew_start_count_reg    <= 32'd0;
       slew_start_negative_reg <= 1'b0;
-      slew_rem_reg            <= 48'd0;
+      slew_rem_reg            <= 44'd0;
       slew_negative_reg       <= 1'b0;
       step_done_pipe_reg      <= {STEP_DONE_DELAY{1'b0}};
     end else begin
@@ -291,13 +299,13 @@ module skd_tod #(
       if (slew_go && host_slew_ok) begin
         host_slew_pend_reg     <= 1'b1;
         host_slew_count_reg    <= slew_count;
-        host_slew_rem_reg      <= slew_rem;
+        host_slew_rem_reg      <= slew_rem[43:0];
         host_slew_negative_reg <= slew_negative;
       end
       if (loop_slew_live && loop_slew_ok) begin
         loop_slew_pend_reg     <= 1'b1;
         loop_slew_count_reg    <= loop_slew_count;
-        loop_slew_rem_reg      <= loop_slew_rem;
+        loop_slew_rem_reg      <= loop_slew_rem[43:0];
         loop_slew_negative_reg <= loop_slew_negative;
       end
     end
@@ -305,21 +313,19 @@ module skd_tod #(
 
   // INCREMENT FORMER
   skd_tod_inc u_inc (
-      .clk(clk),
-      .rst(rst),
-      .start(take_at_tick),
-      .rate(loop_rate_enable ? loop_rate : host_rate),
-      .bound(next_bound),
-      .slew_rem     (start_slew ? (start_host_slew ? host_slew_rem_reg : loop_slew_rem_reg) :
-          slew_rem_reg),
-      .slew_negative(start_slew ? (start_host_slew ? host_slew_negative_reg :
-          loop_slew_negative_reg) : slew_negative_reg),
-      .busy(inc_busy),
-      .commit(inc_commit),
-      .inc_base(inc_base),
-      .inc_plus(inc_plus),
-      .inc_minus(inc_minus),
-      .inc_rem(inc_rem)
+      .clk          (clk),
+      .rst          (rst),
+      .start        (take_at_tick),
+      .rate         (loop_rate_enable ? loop_rate : host_rate),
+      .bound        (next_bound[43:0]),
+      .slew_rem     (start_rem),
+      .slew_negative(start_negative),
+      .busy         (inc_busy),
+      .commit       (inc_commit),
+      .inc_base     (inc_base),
+      .inc_plus     (inc_plus),
+      .inc_minus    (inc_minus),
+      .inc_rem      (inc_rem)
   );
 
   // COUNTER

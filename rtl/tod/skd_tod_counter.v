@@ -41,7 +41,6 @@ module skd_tod_counter (
   localparam [47:0] PERIOD_FRAC = 48'd23456248059221;
   localparam [3:0] PERIOD_SUB = 4'd4;
   localparam [51:0] PERIOD_INC = {PERIOD_SUB, PERIOD_FRAC};
-  localparam [29:0] NS_NEAR = 30'd999999997;
   localparam [29:0] NS_NEAR_BEFORE = 30'd999999995;
 
   localparam [1:0] SLEW_IDLE = 2'd0;
@@ -49,6 +48,9 @@ module skd_tod_counter (
   localparam [1:0] SLEW_REM = 2'd2;
 
   // RESET VALUES
+  // The constant functions use only the low bits of their
+  // wide intermediates.
+  /* verilator lint_off UNUSEDSIGNAL */
   function [63:0] frac_at(input integer k);
     reg [63:0] rest;
     begin
@@ -97,6 +99,8 @@ module skd_tod_counter (
   function carry_hi_at(input integer k);
     carry_hi_at = (ns_at(k) - ns_at(k - 1) - 2) != 0;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [63:0] FRAC_0 = frac_at(LEAD);
   localparam [63:0] FRAC_1 = frac_at(LEAD - 1);
@@ -168,7 +172,7 @@ module skd_tod_counter (
   // SEGMENT 0: MOD-12 DIGIT AND FRACTION BITS 23:0
   wire [4:0] sub_sum = {1'b0, sub_reg} + {1'b0, inc_reg[51:48]};
   wire sub_carry = (sub_sum >= 5'd12);
-  wire [4:0] sub_wrapped = sub_carry ? sub_sum - 5'd12 : sub_sum;
+  wire [3:0] sub_wrapped = sub_carry ? sub_sum[3:0] - 4'd12 : sub_sum[3:0];
   wire [24:0] frac_lo_sum = {1'b0, frac_lo_reg} + {1'b0, inc_reg[23:0]} + {24'd0, sub_carry};
 
   // SEGMENT 1: FRACTION BITS 47:24
@@ -219,7 +223,7 @@ module skd_tod_counter (
       slew_negative_reg <= slew_negative_next;
       inc_reg           <= inc_next;
 
-      sub_reg           <= sub_wrapped[3:0];
+      sub_reg           <= sub_wrapped;
       frac_lo_reg       <= frac_lo_sum[23:0];
       carry_lo_reg      <= frac_lo_sum[24];
       inc_hi_reg        <= inc_reg[47:24];

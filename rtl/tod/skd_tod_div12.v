@@ -27,15 +27,18 @@ module skd_tod_div12 #(
   // The partial remainder times sixteen plus the next digit is below 192,
   // so four conditional subtractions of 96, 48, 24 and 12 give the digit.
   wire [7:0] partial = {rem_reg, work_reg[WIDTH-1-:4]};
-  wire [7:0] sub96 = partial - 8'd96;
   wire q3 = (partial >= 8'd96);
-  wire [7:0] step3 = q3 ? sub96 : partial;
-  wire q2 = (step3 >= 8'd48);
-  wire [7:0] step2 = q2 ? step3 - 8'd48 : step3;
-  wire q1 = (step2 >= 8'd24);
-  wire [7:0] step1 = q1 ? step2 - 8'd24 : step2;
-  wire q0 = (step1 >= 8'd12);
-  wire [7:0] step0 = q0 ? step1 - 8'd12 : step1;
+  wire [6:0] less96 = partial[6:0] - 7'd96;
+  wire [6:0] step3 = q3 ? less96 : partial[6:0];
+  wire q2 = (step3 >= 7'd48);
+  wire [5:0] less48 = step3[5:0] - 6'd48;
+  wire [5:0] step2 = q2 ? less48 : step3[5:0];
+  wire q1 = (step2 >= 6'd24);
+  wire [4:0] less24 = step2[4:0] - 5'd24;
+  wire [4:0] step1 = q1 ? less24 : step2[4:0];
+  wire q0 = (step1 >= 5'd12);
+  wire [3:0] less12 = step1[3:0] - 4'd12;
+  wire [3:0] step0 = q0 ? less12 : step1[3:0];
 
   always @(*) begin
     work_next  = work_reg;
@@ -48,7 +51,7 @@ module skd_tod_div12 #(
       count_next = DIGITS[COUNT_W-1:0];
     end else if (count_reg != {COUNT_W{1'b0}}) begin
       work_next  = {work_reg[WIDTH-5:0], q3, q2, q1, q0};
-      rem_next   = step0[3:0];
+      rem_next   = step0;
       count_next = count_reg - 1'b1;
       done_next  = (count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
     end

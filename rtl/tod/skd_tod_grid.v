@@ -19,7 +19,7 @@ module skd_tod_grid (
     input wire        shift_apply,
     input wire [47:0] shift_sec,
     input wire [29:0] shift_ns,
-    input wire [31:0] shift_ns_less,    // shift_ns - 10^9
+    input wire [29:0] shift_ns_less,    // shift_ns - 10^9, modulo 2^30
     input wire [16:0] shift_intervals,
     input wire [16:0] shift_eps_less,   // epochs per second - shift_intervals
 
@@ -42,7 +42,6 @@ module skd_tod_grid (
     output wire [63:0] epoch_number
 );
 
-  localparam [29:0] NS_PER_SEC = 30'd1000000000;
   localparam OUT_DELAY = 6;
   localparam [19:0] RESET_US = 20'd10;
   localparam [29:0] RESET_NS = 30'd10000;
@@ -51,7 +50,7 @@ module skd_tod_grid (
   // INTERVAL DECODE
   // An interval divides 10^6 us when it is 2^a 5^b with a and b up to 6.
   // The epoch count per second is then 2^(6-a) 5^(6-b), with no divide.
-  function [2:0] twos_of(input [19:0] value);
+  function [2:0] twos_of(input [6:0] value);
     begin
       if (value[0]) twos_of = 3'd0;
       else if (value[1]) twos_of = 3'd1;
@@ -87,7 +86,7 @@ module skd_tod_grid (
   reg [29:0] pend_ns_reg;
   reg [16:0] pend_eps_reg;
 
-  wire [2:0] write_twos = twos_of(interval_value);
+  wire [2:0] write_twos = twos_of(interval_value[6:0]);
   wire [19:0] write_odd = interval_value >> write_twos;
   wire [16:0] write_fives = fives_left(write_odd);
   wire write_ok = (write_twos != 3'd7) && (write_fives != 17'd0) && (interval_value >= 20'd10);
@@ -110,11 +109,11 @@ module skd_tod_grid (
   reg generation_reg;
 
   // FOLLOWING GRID POINT
-  reg [30:0] follow_ns_reg;
+  reg [29:0] follow_ns_reg;
   reg [16:0] follow_idx_reg;
   reg follow_wrap_reg;
   reg [24:0] follow_sec_lo_reg;
-  reg [47:0] follow_sec_reg;
+  reg [23:0] follow_sec_hi_reg;
   reg [29:0] follow2_ns_reg;
   reg [16:0] follow2_idx_reg;
   reg follow2_wrap_reg;
@@ -187,21 +186,19 @@ module skd_tod_grid (
 
   // FOLLOWING GRID POINT, TWO STAGES
   wire [16:0] next_idx_plus = next_idx_reg + 17'd1;
-  wire [30:0] next_ns_plus = {1'b0, next_ns_reg} + {1'b0, active_ns_reg};
+  wire [29:0] next_ns_plus = next_ns_reg + active_ns_reg;
   wire [24:0] next_sec_lo_plus = {1'b0, next_sec_reg[23:0]} + 25'd1;
-  wire [23:0] follow_sec_hi = follow_sec_reg[47:24] + {23'd0, follow_sec_lo_reg[24]};
+  wire [23:0] follow_sec_hi = follow_sec_hi_reg + {23'd0, follow_sec_lo_reg[24]};
 
   // STEP SHIFT, TWO STAGES
   wire cur_shift_wrap = (cur_idx_reg >= shift_eps_less);
-  wire [31:0] cur_shift_ns = cur_shift_wrap ? {2'b0, cur_ns_reg} + shift_ns_less :
-      {2'b0, cur_ns_reg} + {2'b0, shift_ns};
+  wire [29:0] cur_shift_ns = cur_shift_wrap ? cur_ns_reg + shift_ns_less : cur_ns_reg + shift_ns;
   wire [16:0] cur_shift_idx = cur_shift_wrap ? cur_idx_reg - shift_eps_less :
       cur_idx_reg + shift_intervals;
   wire [24:0] cur_shift_lo = {1'b0, cur_sec_reg[23:0]} + {1'b0, shift_sec[23:0]} +
       {24'd0, cur_shift_wrap};
   wire next_shift_wrap = (next_idx_reg >= shift_eps_less);
-  wire [31:0] next_shift_ns = next_shift_wrap ? {2'b0, next_ns_reg} + shift_ns_less :
-      {2'b0, next_ns_reg} + {2'b0, shift_ns};
+  wire [29:0] next_shift_ns = next_shift_wrap ? next_ns_reg + shift_ns_less : next_ns_reg + shift_ns;
   wire [16:0] next_shift_idx = next_shift_wrap ? next_idx_reg - shift_eps_less :
       next_idx_reg + shift_intervals;
   wire [24:0] next_shift_lo = {1'b0, next_sec_reg[23:0]} + {1'b0, shift_sec[23:0]} +
@@ -213,7 +210,7 @@ module skd_tod_grid (
   wire [16:0] event_idx = event_tick ? next_idx_reg : cur_idx_reg;
   wire [16:0] event_eps = switch_now ? pend_eps_reg : active_eps_reg;
   wire [19:0] event_us = switch_now ? pend_us_reg : active_us_reg;
-  wire [15:0] event_product = event_sec[7:0] * event_eps[7:0];
+  wire [7:0] event_product = event_sec[7:0] * event_eps[7:0];
   wire [7:0] event_tag = event_product[7:0] + event_idx[7:0];
   wire event_any = event_tick | stepped_s10_reg;
 
@@ -246,11 +243,11 @@ module skd_tod_grid (
       next_ns_reg            <= RESET_NS;
       next_idx_reg           <= 17'd1;
       generation_reg         <= 1'b0;
-      follow_ns_reg          <= 31'd0;
+      follow_ns_reg          <= 30'd0;
       follow_idx_reg         <= 17'd0;
       follow_wrap_reg        <= 1'b0;
       follow_sec_lo_reg      <= 25'd0;
-      follow_sec_reg         <= 48'd0;
+      follow_sec_hi_reg      <= 24'd0;
       follow2_ns_reg         <= 30'd0;
       follow2_idx_reg        <= 17'd0;
       follow2_wrap_reg       <= 1'b0;
@@ -339,8 +336,8 @@ module skd_tod_grid (
       follow_idx_reg         <= next_idx_plus;
       follow_wrap_reg        <= (next_idx_plus == active_eps_reg);
       follow_sec_lo_reg      <= next_sec_lo_plus;
-      follow_sec_reg         <= next_sec_reg;
-      follow2_ns_reg         <= follow_ns_reg[29:0];
+      follow_sec_hi_reg      <= next_sec_reg[47:24];
+      follow2_ns_reg         <= follow_ns_reg;
       follow2_idx_reg        <= follow_idx_reg;
       follow2_wrap_reg       <= follow_wrap_reg;
       next_sec_plus_reg      <= {follow_sec_hi, follow_sec_lo_reg[23:0]};
@@ -351,7 +348,7 @@ module skd_tod_grid (
       end else if (shift_wait_reg != 3'd0) begin
         shift_wait_reg <= shift_wait_reg - 3'd1;
       end
-      shift_cur_ns_reg <= cur_shift_ns[29:0];
+      shift_cur_ns_reg <= cur_shift_ns;
       shift_cur_idx_reg <= cur_shift_idx;
       shift_cur_lo_reg <= cur_shift_lo;
       shift_cur_hi_sum_reg <= cur_sec_reg[47:24] + shift_sec[47:24];
@@ -360,7 +357,7 @@ module skd_tod_grid (
       };
       shift_cur_ns2_reg <= shift_cur_ns_reg;
       shift_cur_idx2_reg <= shift_cur_idx_reg;
-      shift_next_ns_reg <= next_shift_ns[29:0];
+      shift_next_ns_reg <= next_shift_ns;
       shift_next_idx_reg <= next_shift_idx;
       shift_next_lo_reg <= next_shift_lo;
       shift_next_hi_sum_reg <= next_sec_reg[47:24] + shift_sec[47:24];

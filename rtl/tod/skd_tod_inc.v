@@ -4,8 +4,8 @@ module skd_tod_inc (
     input  wire        rst,
     input  wire        start,
     input  wire [31:0] rate,           // signed, 2^-48 per LSB
-    input  wire [47:0] bound,          // 2^-48/12 ns units
-    input  wire [47:0] slew_rem,       // 2^-48/12 ns units, below the bound
+    input  wire [43:0] bound,          // 2^-48/12 ns units, at most 2^-12 P
+    input  wire [43:0] slew_rem,       // 2^-48/12 ns units, below the bound
     input  wire        slew_negative,
     output wire        busy,
     output wire        commit,
@@ -40,8 +40,8 @@ module skd_tod_inc (
 
   // INPUTS
   reg [31:0] rate_reg;
-  reg [47:0] bound_reg;
-  reg [47:0] rem_reg;
+  reg [DIV_W-1:0] bound_reg;
+  reg [DIV_W-1:0] rem_reg;
   reg negative_reg;
 
   // RATE TIMES 25
@@ -103,7 +103,7 @@ module skd_tod_inc (
       .clk      (clk),
       .rst      (rst),
       .start    (div_start),
-      .dividend (bound_reg[DIV_W-1:0]),
+      .dividend (bound_reg),
       .quotient (bound_quot),
       .remainder(bound_mod),
       .done     (bound_done)
@@ -115,7 +115,7 @@ module skd_tod_inc (
       .clk      (clk),
       .rst      (rst),
       .start    (div_start),
-      .dividend (rem_reg[DIV_W-1:0]),
+      .dividend (rem_reg),
       .quotient (rem_quot),
       .remainder(rem_mod),
       .done     (rem_done)
@@ -124,7 +124,7 @@ module skd_tod_inc (
   // BASE, LOW HALF
   wire [4:0] base_sub_sum = {1'b0, PERIOD_SUB} + {1'b0, rate_mod};
   wire base_sub_wrap = (base_sub_sum >= 5'd12);
-  wire [4:0] base_sub_fixed = base_sub_wrap ? base_sub_sum - 5'd12 : base_sub_sum;
+  wire [3:0] base_sub_fixed = base_sub_wrap ? base_sub_sum[3:0] - 4'd12 : base_sub_sum[3:0];
   wire [24:0] base_lo_sum = {1'b0, BASE_FRAC[23:0]} + {1'b0, rate_quot[23:0]} +
       {24'd0, base_sub_wrap};
 
@@ -134,7 +134,7 @@ module skd_tod_inc (
   // PLUS BOUND, LOW HALF
   wire [4:0] plus_sub_sum = {1'b0, base_sub_reg} + {1'b0, bound_mod};
   wire plus_sub_wrap = (plus_sub_sum >= 5'd12);
-  wire [4:0] plus_sub_fixed = plus_sub_wrap ? plus_sub_sum - 5'd12 : plus_sub_sum;
+  wire [3:0] plus_sub_fixed = plus_sub_wrap ? plus_sub_sum[3:0] - 4'd12 : plus_sub_sum[3:0];
   wire [24:0] plus_lo_sum = {1'b0, base_lo_reg} + {1'b0, bound_quot[23:0]} + {24'd0, plus_sub_wrap};
 
   // MINUS BOUND, LOW HALF
@@ -180,8 +180,8 @@ module skd_tod_inc (
     if (rst) begin
       state_reg        <= STATE_IDLE;
       rate_reg         <= 32'd0;
-      bound_reg        <= 48'd0;
-      rem_reg          <= 48'd0;
+      bound_reg        <= {DIV_W{1'b0}};
+      rem_reg          <= {DIV_W{1'b0}};
       negative_reg     <= 1'b0;
       prod_lo_reg      <= 21'd0;
       prod_hi_reg      <= 21'd0;
@@ -229,7 +229,7 @@ module skd_tod_inc (
       end
 
       if (state_reg == STATE_BASE_LO) begin
-        base_sub_reg   <= base_sub_fixed[3:0];
+        base_sub_reg   <= base_sub_fixed;
         base_lo_reg    <= base_lo_sum[23:0];
         base_carry_reg <= base_lo_sum[24];
       end
@@ -239,7 +239,7 @@ module skd_tod_inc (
       end
 
       if (state_reg == STATE_DER_LO) begin
-        plus_sub_reg     <= plus_sub_fixed[3:0];
+        plus_sub_reg     <= plus_sub_fixed;
         plus_lo_reg      <= plus_lo_sum[23:0];
         plus_carry_reg   <= plus_lo_sum[24];
         minus_sub_reg    <= minus_sub_fixed;

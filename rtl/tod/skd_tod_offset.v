@@ -22,7 +22,8 @@ module skd_tod_offset #(
     output wire [15:0] sum_frac
 );
 
-  localparam [31:0] NS_PER_SEC = 32'd1000000000;
+  localparam [29:0] NS_PER_SEC = 30'd1000000000;
+  localparam [29:0] NS_LAST = 30'd999999999;
 
   // STAGE A
   reg [15:0] a_frac_reg;
@@ -56,11 +57,12 @@ module skd_tod_offset #(
   wire [24:0] sec_lo_sum = {1'b0, time_sec[23:0]} + {1'b0, offset_sec[23:0]};
   wire [23:0] sec_hi_sum = time_sec[47:24] + offset_sec[47:24];
 
-  // The wrapped and the plain sum are formed side by side, and the sign of
-  // the wrapped one picks between them.
-  wire [31:0] ns_plain = {1'b0, a_ns_reg} + {31'd0, a_frac_carry_reg};
-  wire [31:0] ns_wrapped = ns_plain - NS_PER_SEC;
-  wire ns_wrap = ~ns_wrapped[31];
+  // The wrap is decided on the stage register, beside the add, and the
+  // wrapped value is the same sum taken modulo 2^30 less 10^9.
+  wire ns_wrap = a_frac_carry_reg ? (a_ns_reg >= {1'b0, NS_LAST}) :
+      (a_ns_reg >= {1'b0, NS_PER_SEC});
+  wire [29:0] ns_plain = a_ns_reg[29:0] + {29'd0, a_frac_carry_reg};
+  wire [29:0] ns_wrapped = ns_plain - NS_PER_SEC;
 
   wire [24:0] sec_lo_carried = {1'b0, b_sec_lo_reg[23:0]} + {24'd0, b_ns_carry_reg};
 
@@ -93,7 +95,7 @@ module skd_tod_offset #(
       a_sec_hi_reg     <= sec_hi_sum;
 
       b_frac_reg       <= a_frac_reg;
-      b_ns_reg         <= ns_wrap ? ns_wrapped[29:0] : ns_plain[29:0];
+      b_ns_reg         <= ns_wrap ? ns_wrapped : ns_plain;
       b_ns_carry_reg   <= ns_wrap;
       b_sec_lo_reg     <= a_sec_lo_reg;
       b_sec_hi_reg     <= a_sec_hi_reg;

@@ -37,6 +37,7 @@ module skd_tod_pulse (
 );
 
   localparam [31:0] NS_PER_SEC = 32'd1000000000;
+  localparam [29:0] NS_PER_SEC_30 = 30'd1000000000;
   localparam [29:0] RESET_PERIOD = 30'd1000000000;
   localparam [29:0] MIN_PERIOD = 30'd1000;
   // Half a code step (P/512) in units of 2^-16 ns / 512, and one code
@@ -77,7 +78,7 @@ module skd_tod_pulse (
 
   // CONFIGURATION
   reg [29:0] period_reg;
-  reg [31:0] period_less_reg;
+  reg [29:0] period_gap_reg;  // 10^9 - period
   reg [29:0] phase_ns_reg;
   reg [15:0] phase_frac_reg;
   reg [15:0] width_reg;
@@ -88,7 +89,7 @@ module skd_tod_pulse (
   // FIRST TARGET
   reg [2:0] start_reg;
   reg [47:0] start_sec_reg;
-  reg [31:0] start_diff_reg;
+  reg [30:0] start_diff_reg;
   reg [29:0] start_ns_reg;
   reg [24:0] start_m1_lo_reg;
   reg [23:0] start_m1_hi_reg;
@@ -140,17 +141,17 @@ module skd_tod_pulse (
   reg passed_s13_reg;
 
   // CODE, STAGES 13 TO 16
-  reg [31:0] pp0_reg;
+  reg [15:0] pp0_reg;
   reg [25:0] pp1_reg;
   reg [26:0] pp2_reg;
   reg [20:0] pp3_reg;
   reg big_s13_reg;
-  reg [31:0] pp0_s14_reg;
+  reg [15:0] pp0_s14_reg;
   reg [27:0] mid_s14_reg;
   reg [20:0] pp3_s14_reg;
   reg big_s14_reg;
   reg issue_s14_reg;
-  reg [16:0] low_s15_reg;
+  reg low_s15_reg;
   reg [21:0] high_s15_reg;
   reg big_s15_reg;
   reg issue_s15_reg;
@@ -162,17 +163,17 @@ module skd_tod_pulse (
   reg skipped_reg;
 
   // FIRST TARGET
-  wire start_borrow = start_diff_reg[31];
-  wire [31:0] start_wrapped = start_diff_reg + NS_PER_SEC;
+  wire start_borrow = start_diff_reg[30];
+  wire [29:0] start_wrapped = start_diff_reg[29:0] + NS_PER_SEC_30;
   wire [24:0] start_m1_lo = {1'b0, start_sec_reg[23:0]} + {1'b0, ~shift_sec[23:0]} +
       {24'd0, ~start_borrow};
   wire [23:0] start_m1_hi = start_sec_reg[47:24] + ~shift_sec[47:24] + {23'd0, start_m1_lo_reg[24]};
   wire [24:0] start_lo = {1'b0, start_m1_lo_reg[23:0]} + 25'd1;
 
   // NEXT TARGET
-  wire [31:0] plus_plain = {2'b0, target_ns_reg} + {2'b0, period_reg};
-  wire [31:0] plus_wrapped = {2'b0, target_ns_reg} + period_less_reg;
-  wire plus_wrap = ~plus_wrapped[31];
+  wire plus_wrap = (target_ns_reg >= period_gap_reg);
+  wire [29:0] plus_plain = target_ns_reg + period_reg;
+  wire [29:0] plus_wrapped = target_ns_reg - period_gap_reg;
   wire [24:0] plus_lo = {1'b0, plus1_sec_reg[23:0]} + {24'd0, plus1_wrap_reg};
 
   // COMPARE
@@ -196,13 +197,22 @@ module skd_tod_pulse (
   wire advance = skip_now | issue_now;
 
   // CODE
-  wire [21:0] code_top = high_s15_reg + {21'd0, low_s15_reg[16]};
+  // Nothing is added below bit 16 of the product, so the low half of the
+  // lowest partial product and of the low sum only give the carry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] pp0_full = scaled_s12_reg[15:0] * CODE_K[15:0];
+  wire [16:0] low_sum = {1'b0, pp0_s14_reg} + {1'b0, mid_s14_reg[15:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only the bits from 2^44 up form the code.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [21:0] code_top = high_s15_reg + {21'd0, low_s15_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] code_now = (big_s15_reg | code_top[20]) ? 8'd255 : code_top[19:12];
 
   always @(posedge clk) begin
     if (rst) begin
       period_reg          <= RESET_PERIOD;
-      period_less_reg     <= 32'd0;
+      period_gap_reg      <= 30'd0;
       phase_ns_reg        <= 30'd0;
       phase_frac_reg      <= 16'd0;
       width_reg           <= 16'd1;
@@ -211,7 +221,7 @@ module skd_tod_pulse (
       error_reg           <= 1'b0;
       start_reg           <= 3'd0;
       start_sec_reg       <= 48'd0;
-      start_diff_reg      <= 32'd0;
+      start_diff_reg      <= 31'd0;
       start_ns_reg        <= 30'd0;
       start_m1_lo_reg     <= 25'd0;
       start_m1_hi_reg     <= 24'd0;
@@ -255,17 +265,17 @@ module skd_tod_pulse (
       big_s12_reg         <= 1'b0;
       scaled_s12_reg      <= 27'd0;
       passed_s13_reg      <= 1'b0;
-      pp0_reg             <= 32'd0;
+      pp0_reg             <= 16'd0;
       pp1_reg             <= 26'd0;
       pp2_reg             <= 27'd0;
       pp3_reg             <= 21'd0;
       big_s13_reg         <= 1'b0;
-      pp0_s14_reg         <= 32'd0;
+      pp0_s14_reg         <= 16'd0;
       mid_s14_reg         <= 28'd0;
       pp3_s14_reg         <= 21'd0;
       big_s14_reg         <= 1'b0;
       issue_s14_reg       <= 1'b0;
-      low_s15_reg         <= 17'd0;
+      low_s15_reg         <= 1'b0;
       high_s15_reg        <= 22'd0;
       big_s15_reg         <= 1'b0;
       issue_s15_reg       <= 1'b0;
@@ -280,7 +290,7 @@ module skd_tod_pulse (
       if (period_write && period_ok) begin
         period_reg <= write_period;
       end
-      period_less_reg <= {2'b0, period_reg} - NS_PER_SEC;
+      period_gap_reg <= NS_PER_SEC_30 - period_reg;
       if (phase_ns_write && phase_ok) begin
         phase_ns_reg <= write_data[29:0];
       end
@@ -307,8 +317,8 @@ module skd_tod_pulse (
       end else if (start_reg != 3'd0) begin
         start_reg <= (start_reg == 3'd4) ? 3'd0 : start_reg + 3'd1;
       end
-      start_diff_reg  <= {2'b0, phase_ns_reg} - {2'b0, shift_ns};
-      start_ns_reg    <= start_borrow ? start_wrapped[29:0] : start_diff_reg[29:0];
+      start_diff_reg  <= {1'b0, phase_ns_reg} - {1'b0, shift_ns};
+      start_ns_reg    <= start_borrow ? start_wrapped : start_diff_reg[29:0];
       start_m1_lo_reg <= start_m1_lo;
       start_m1_hi_reg <= start_m1_hi;
       start_lo_reg    <= start_lo;
@@ -328,7 +338,7 @@ module skd_tod_pulse (
       end
 
       // NEXT TARGET
-      plus1_ns_reg        <= plus_wrap ? plus_wrapped[29:0] : plus_plain[29:0];
+      plus1_ns_reg        <= plus_wrap ? plus_wrapped : plus_plain;
       plus1_wrap_reg      <= plus_wrap;
       plus1_sec_reg       <= target_sec_reg;
       plus1_m1_reg        <= target_m1_reg;
@@ -370,7 +380,7 @@ module skd_tod_pulse (
       passed_s13_reg      <= passed_s12_reg;
 
       // CODE
-      pp0_reg             <= scaled_s12_reg[15:0] * CODE_K[15:0];
+      pp0_reg             <= pp0_full[31:16];
       pp1_reg             <= scaled_s12_reg[15:0] * CODE_K[25:16];
       pp2_reg             <= scaled_s12_reg[26:16] * CODE_K[15:0];
       pp3_reg             <= scaled_s12_reg[26:16] * CODE_K[25:16];
@@ -382,7 +392,7 @@ module skd_tod_pulse (
       big_s14_reg         <= big_s13_reg;
       issue_s14_reg       <= issue_now;
 
-      low_s15_reg         <= {1'b0, pp0_s14_reg[31:16]} + {1'b0, mid_s14_reg[15:0]};
+      low_s15_reg         <= low_sum[16];
       high_s15_reg        <= {1'b0, pp3_s14_reg} + {10'd0, mid_s14_reg[27:16]};
       big_s15_reg         <= big_s14_reg;
       issue_s15_reg       <= issue_s14_reg;

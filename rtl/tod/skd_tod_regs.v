@@ -18,9 +18,12 @@ module skd_tod_regs #(
 
     // MICROPROGRAM LOAD/STORE
     input  wire                      s_ls_rd,
+    // The window is read only, so writes are not decoded.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                      s_ls_wr,
     input  wire [`SKD_LS_ADDR_W-1:0] s_ls_addr,
     input  wire [`SKD_LS_DATA_W-1:0] s_ls_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`SKD_LS_DATA_W-1:0] s_ls_rdata,
 
     // TIME FOR THE SNAPSHOT
@@ -190,8 +193,8 @@ module skd_tod_regs #(
   wire [9:0] out_offset = addr_reg - OUT_BASE;
   wire [9-OUT_STRIDE_W:0] out_index = out_offset[9:OUT_STRIDE_W];
   wire [3:0] out_field = {1'b0, out_offset[OUT_STRIDE_W-1:2]};
-  wire out_index_ok = out_space && (out_index < N_OUT) && (addr_reg[1:0] == 2'b00) &&
-      (out_field <= OUT_SKIPPED);
+  wire out_aligned = (out_offset[1:0] == 2'b00);
+  wire out_index_ok = out_space && (out_index < N_OUT) && out_aligned && (out_field <= OUT_SKIPPED);
 
   reg [31:0] read_value;
   reg read_ok;
@@ -375,8 +378,11 @@ module skd_tod_regs #(
       // EVENTS AND COUNTERS
       // A write of one clears an event bit, and an event in the same cycle
       // sets it again.
-      events_reg <= (events_reg & ~((do_write && addr_reg == REG_EVENTS) ? wdata_reg[3:0] : 4'd0)) |
-          {event_pulse_skipped, event_step_done, event_step_refused, event_config_error};
+      events_reg <= events_reg & ~((do_write && addr_reg == REG_EVENTS) ? wdata_reg[3:0] : 4'd0);
+      if (event_config_error) events_reg[EVENT_CONFIG_ERROR] <= 1'b1;
+      if (event_step_refused) events_reg[EVENT_STEP_REFUSED] <= 1'b1;
+      if (event_step_done) events_reg[EVENT_STEP_DONE] <= 1'b1;
+      if (event_pulse_skipped) events_reg[EVENT_PULSE_SKIPPED] <= 1'b1;
       if (do_write && addr_reg == REG_SKIP_TOTAL) begin
         skip_total_reg <= 32'd0;
       end else if (event_pulse_skipped && skip_total_reg != 32'hFFFF_FFFF) begin

@@ -35,7 +35,7 @@ module skd_tod_step (
     output wire        shift_apply,
     output wire [47:0] shift_sec,
     output wire [29:0] shift_ns,
-    output wire [31:0] shift_ns_less,
+    output wire [29:0] shift_ns_less,
     output wire [16:0] shift_intervals,
     output wire [16:0] shift_eps_less,
 
@@ -46,7 +46,7 @@ module skd_tod_step (
     output wire loop_pending
 );
 
-  localparam [31:0] NS_PER_SEC = 32'd1000000000;
+  localparam [29:0] NS_PER_SEC = 30'd1000000000;
   localparam Q_W = 17;
 
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -97,7 +97,7 @@ module skd_tod_step (
   reg apply_reg;
   reg [47:0] applied_sec_reg;
   reg [29:0] applied_ns_reg;
-  reg [31:0] applied_ns_less_reg;
+  reg [29:0] applied_ns_less_reg;
   reg [16:0] applied_q_reg;
   reg [16:0] applied_eps_less_reg;
   reg refused_reg;
@@ -200,7 +200,7 @@ module skd_tod_step (
       apply_reg            <= 1'b0;
       applied_sec_reg      <= 48'd0;
       applied_ns_reg       <= 30'd0;
-      applied_ns_less_reg  <= 32'd0;
+      applied_ns_less_reg  <= 30'd0;
       applied_q_reg        <= 17'd0;
       applied_eps_less_reg <= 17'd0;
       refused_reg          <= 1'b0;
@@ -283,7 +283,7 @@ module skd_tod_step (
         total_frac_reg       <= new_total_frac_reg;
         applied_sec_reg      <= prep_sec_reg;
         applied_ns_reg       <= prep_qi_reg;
-        applied_ns_less_reg  <= {2'b0, prep_qi_reg} - NS_PER_SEC;
+        applied_ns_less_reg  <= prep_qi_reg - NS_PER_SEC;
         applied_q_reg        <= prep_q_reg;
         applied_eps_less_reg <= active_eps - prep_q_reg;
         if (source_host_reg) begin
