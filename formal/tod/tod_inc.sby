@@ -1,0 +1,21 @@
+[tasks]
+prove
+reach
+
+[options]
+prove: mode bmc
+reach: mode cover
+depth 26
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top skd_tod_inc_formal skd_tod_div12.v skd_tod_inc.v skd_tod_inc_formal.sv
+prep -top skd_tod_inc_formal
+cutpoint skd_tod_div12/work_reg skd_tod_div12/rem_reg
+
+[files]
+../../rtl/tod/skd_tod_div12.v
+../../rtl/tod/skd_tod_inc.v
+skd_tod_inc_formal.sv
