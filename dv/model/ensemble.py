@@ -1,0 +1,181 @@
+import math
+
+ONE = 1 << 30
+MEMBERS = ("A", "B")
+V_MIN = 2.0 ** -48                   # one LSB of V_j, ns^2
+
+
+class EnsembleConfig:
+    def __init__(self, cap=ONE, ksigma2=6400, kf=6, kr=2, drop_epochs=64, min_pairs=32,
+                 default_avar=(1e-20, 1e-20), efc_gain=1844674 / 2.0 ** 64,
+                 dac_base=0x80000):
+        self.cap = cap
+        self.ksigma2 = ksigma2
+        self.kf = kf
+        self.kr = kr
+        self.drop_epochs = drop_epochs
+        self.min_pairs = min_pairs
+        self.default_avar = list(default_avar)
+        self.efc_gain = efc_gain
+        self.dac_base = dac_base
+
+
+# WEIGHTS
+def weights(variances, active, cap):
+    """Integer weights in 2^-30 of the active members: raw inverse-variance
+    weights, the cap with the excess shared by proportion, then the
+    remainder to the largest weight below the cap."""
+    count = sum(active)
+    result = [0] * len(variances)
+    if count == 0:
+        return result
+    inverse = [1.0 / v if on else 0.0 for v, on in zip(variances, active)]
+    total = sum(inverse)
+    for j, on in enumerate(active):
+        if on:
+            result[j] = int(math.floor(ONE * inverse[j] / total))
+    limit = max(cap, -(-ONE // count))
+
+    capped = [False] * len(result)
+    while True:
+        over = [j for j, on in enumerate(active) if on and result[j] > limit]
+        if not over:
+            break
+        for j in over:
+            excess = result[j] - limit
+            result[j] = limit
+            capped[j] = True
+            others = [i for i, on in enumerate(active) if on and not capped[i]]
+            share_total = sum(result[i] for i in others)
+            if not others:
+                break
+            if share_total == 0:
+                for i in others:
+                    result[i] += excess // len(others)
+            else:
+                for i in others:
+                    result[i] += excess * result[i] // share_total
+
+    remainder = ONE - sum(result)
+    while remainder > 0:
+        below = [j for j, on in enumerate(active) if on and result[j] < limit]
+        if not below:
+            break
+        j = max(below, key=lambda i: (result[i], -i))
+        given = min(remainder, limit - result[j])
+        result[j] += given
+        remainder -= given
+    return result
+
+
+# ENSEMBLE
+class Ensemble:
+    """AT1 ensemble of A and B against A's clock, one call per epoch.
+    Phases in ns, frequencies in ns per epoch."""
+
+    def __init__(self, config=None, interval_us=10):
+        self.config = config or EnsembleConfig()
+        self.tau0 = interval_us * 1000.0
+        self.x0 = 0.0
+        self.freq = [0.0, 0.0]
+        self.freq_gnss = [0.0, 0.0]
+        self.b_last = None
+        self.gnss_last = [(0.0, False), (0.0, False)]
+        self.drop = [0, 0]
+        self.dac_last = self.config.dac_base
+        self.w = [ONE, 0]
+        self.variances = [0.0, 0.0]
+        self.drops = [0, 0]
+        self.status = {}
+
+    def epoch(self, x_ag, x_bg, x_ab, valid, avar_a, avar_b, pairs0, dac):
+        """x_* in ns, valid as r35 (bit 0 x_AG, bit 1 x_BG, bit 2 x_AB),
+        avar_* the level-0 hat results and pairs0 its pair count, dac the
+        code in force from this tick. Returns x_EG (ns) and f_A (fraction)."""
+        config = self.config
+        ag_valid = bool(valid & 1)
+        bg_valid = bool(valid & 2)
+        ab_valid = bool(valid & 4)
+
+        # FEED-FORWARD
+        forward = config.efc_gain * (dac - self.dac_last) * self.tau0
+        self.freq[0] += forward
+        self.freq_gnss[0] += forward
+        self.dac_last = dac
+
+        # DROP COUNTDOWN
+        self.drop = [max(0, count - 1) for count in self.drop]
+
+        # MEASUREMENTS
+        b_available = ab_valid and self.b_last is not None
+        x_b = -x_ab
+        change_b = x_b - self.b_last if b_available else 0.0
+        predicted = [self.freq[0], self.freq[1] - change_b]
+
+        # VARIANCES
+        measured = pairs0 >= max(config.min_pairs, 1)
+        sigma2 = [avar_a, avar_b] if measured else list(config.default_avar)
+        variances = [max(math.floor(s * self.tau0 * self.tau0 / V_MIN), 1) * V_MIN
+                     for s in sigma2]
+        self.variances = variances
+
+        # ACTIVE MEMBERS AND WEIGHTS
+        available = [True, b_available]
+        active = [available[j] and self.drop[j] == 0 for j in range(2)]
+        w = weights(variances, active, config.cap)
+
+        # STEP TEST
+        stepped = False
+        gnss_decided = False
+        if all(active):
+            mean = sum(w[j] * predicted[j] for j in range(2)) / ONE
+            k2 = config.ksigma2 / 256.0
+            candidates = [j for j in range(2)
+                          if (predicted[j] - mean) ** 2 > k2 * variances[j]]
+            if candidates:
+                stepped = True
+                gnss_now = (x_ag, x_bg)
+                gnss_decided = (ag_valid and bg_valid and self.gnss_last[0][1]
+                                and self.gnss_last[1][1])
+                if gnss_decided:
+                    eta = [abs(gnss_now[j] - self.gnss_last[j][0] - self.freq_gnss[j])
+                           for j in range(2)]
+                    dropped = [0] if eta[0] >= eta[1] else [1]
+                else:
+                    dropped = candidates
+                for j in dropped:
+                    self.drop[j] = config.drop_epochs
+                    self.drops[j] += 1
+                    active[j] = False
+                w = weights(variances, active, config.cap)
+        self.w = w
+
+        # ENSEMBLE PHASE
+        if any(active):
+            step_x0 = sum(w[j] * predicted[j] for j in range(2)) / ONE
+        else:
+            step_x0 = self.freq[0]
+        self.x0 += step_x0
+
+        # FREQUENCIES
+        shifts = [config.kr if self.drop[j] else config.kf for j in range(2)]
+        freq_b_before = self.freq[1]
+        self.freq[0] += (step_x0 - self.freq[0]) / 2.0 ** shifts[0]
+        if b_available:
+            self.freq[1] += (change_b + step_x0 - self.freq[1]) / 2.0 ** shifts[1]
+        for j, (now, now_valid) in enumerate(((x_ag, ag_valid), (x_bg, bg_valid))):
+            last, last_valid = self.gnss_last[j]
+            if now_valid and last_valid:
+                self.freq_gnss[j] += (now - last - self.freq_gnss[j]) / 2.0 ** shifts[j]
+
+        # READINGS
+        if ab_valid:
+            self.b_last = x_b
+        elif self.b_last is not None:
+            self.b_last += freq_b_before - step_x0
+        self.gnss_last = [(x_ag, ag_valid), (x_bg, bg_valid)]
+
+        self.status = {"coast": not any(active), "default": not measured,
+                       "gnss_decided": gnss_decided, "stepped": stepped,
+                       "available": available, "active": active}
+        return x_ag - self.x0, self.freq[0] / self.tau0

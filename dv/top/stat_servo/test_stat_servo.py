@@ -1,0 +1,130 @@
+import os
+import sys
+
+import cocotb
+
+sys.path.append(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "stat_common"))
+
+from board_bench import DacSlave  # noqa: E402
+from servo import HOLDOVER, Servo, ServoConfig  # noqa: E402
+from servo_plant import Plant, rms, run_model, schedule  # noqa: E402
+from stat_harness import SRV, StatHarness, phase_words, signed  # noqa: E402
+
+INTERVAL_US = 1_000_000
+SRV_CTRL = 0x00
+SRV_LOOP = 0x04
+CYCLES_PER_EPOCH = 1600
+FRAME_CYCLES = 240                   # 49 half periods of 4 cycles and margin
+
+
+async def configure(harness, config):
+    await harness.write(SRV, SRV_LOOP, config.fit_log2 << 8 | config.tc_log2)
+    await harness.write(SRV, SRV_CTRL, 1)
+
+
+async def run_design(dut, plant, modes, config):
+    """Closed loop of the design on the plant. Each epoch compares the run
+    with a float64 servo fed the same inputs. Returns the mismatches."""
+    harness = StatHarness(dut, watchdog=(len(modes) + 4) * CYCLES_PER_EPOCH * 4,
+                          interval_us=INTERVAL_US, start_delay=FRAME_CYCLES + 40)
+    await harness.start()
+    dac = DacSlave(dut, harness.cycles).start()
+    await configure(harness, config)
+
+    shadow = Servo(config)
+    mismatches = []
+    rates = []
+    expected_results = []
+    for epoch, mode in enumerate(modes):
+        await harness.tick()
+        if epoch:
+            # The frame of this tick carries the code of the last run.
+            await harness.cycles.wait(FRAME_CYCLES)
+            if len(dac.frames) < epoch + 1:
+                mismatches.append(f"epoch {epoch}: no DAC frame after its tick")
+                break
+            code = dac.frames[epoch][2]
+            last = expected_results[-1]
+            if code != last.dac:
+                if abs(code - last.dac) == 1 and shadow.near_boundary(last, plant.interval):
+                    # Either floor is within the program's accuracy. Follow
+                    # the design's code and check its rate against it.
+                    shadow.dac_prev = code
+                    if abs(rates[-1] - shadow.rate(last, code)) > 2:
+                        mismatches.append(f"epoch {epoch - 1}: rate {rates[-1]} with DAC {code}, "
+                                          f"model {shadow.rate(last, code)}")
+                else:
+                    mismatches.append(f"epoch {epoch - 1}: DAC {code}, model {last.dac}")
+            elif abs(rates[-1] - last.rate) > 2:
+                mismatches.append(f"epoch {epoch - 1}: rate {rates[-1]}, model {last.rate}")
+            plant.advance(code, rates[-1])
+        valid = mode != HOLDOVER
+        error = plant.measured(epoch)
+        words = phase_words(0, 0, 0, 0, e_t=error, e_t_valid=valid, mode=mode,
+                            pulse=valid, residual=error)
+        await harness.run(words)
+        rate = signed(int(dut.loop_rate.value), 32)
+        rates.append(rate)
+        expected_results.append(shadow.epoch(mode, error, valid, error, False, False,
+                                             plant.interval))
+        if not int(dut.loop_rate_enable.value):
+            mismatches.append(f"epoch {epoch}: loop_rate_enable low")
+    if dac.errors:
+        mismatches += dac.errors
+    if harness.steps or harness.slews:
+        mismatches.append(f"acquisition requests outside acquisition: {harness.steps} "
+                          f"{harness.slews}")
+    return mismatches
+
+
+RUNS = {}
+
+
+async def scenario(dut, name, tracking, holdover, seed):
+    """Design and model runs of one case, kept for the tests that read
+    them, so that a case is simulated once per run of the suite."""
+    if name not in RUNS:
+        config = ServoConfig(tc_log2=4, fit_log2=6)
+        modes = schedule(tracking, holdover)
+        model, _ = run_model(Plant(len(modes), config=config, seed=seed), modes, config)
+        plant = Plant(len(modes), config=config, seed=seed)
+        mismatches = await run_design(dut, plant, modes, config)
+        RUNS[name] = (plant, model, mismatches)
+    return RUNS[name]
+
+
+@cocotb.test()
+async def test_steady_state(dut):
+    # tau = 16 epochs, 2 ns white GNSS noise, 5% EFC gain error, 400 epochs
+    # at 1 s. The rms time error over epochs 100 to 399 is compared, and
+    # every run's DAC code and rate with the model fed the same inputs.
+    plant, model, mismatches = await scenario(dut, "steady", 400, 0, 11)
+    design_rms = rms(plant.x[100:400])
+    model_rms = rms(model.x[100:400])
+    dut._log.info(f"steady-state rms time error: design {design_rms:.4f} ns, "
+                  f"model {model_rms:.4f} ns")
+    assert not mismatches, "\n".join(mismatches[:20])
+    assert abs(design_rms / model_rms - 1.0) <= 0.10, \
+        f"rms time error {design_rms:.4f} ns, model {model_rms:.4f} ns"
+
+
+@cocotb.test()
+async def test_holdover(dut):
+    # 400 tracking epochs with 4e-14 aging per epoch, so the fit of 64
+    # epochs has a slope, then 500 epochs of holdover. The time error at
+    # the end must be within 1.2 times the model's.
+    plant, model, _ = await scenario(dut, "holdover", 400, 500, 12)
+    design_error = abs(plant.x[-1])
+    model_error = abs(model.x[-1])
+    dut._log.info(f"time error after 500 holdover epochs: design {plant.x[-1]:.3f} ns, "
+                  f"model {model.x[-1]:.3f} ns")
+    assert design_error <= 1.2 * model_error, \
+        f"holdover error {design_error:.3f} ns, model {model_error:.3f} ns"
+
+
+@cocotb.test()
+async def test_holdover_runs(dut):
+    # The holdover case run by run: DAC code and rate of every run against
+    # the model fed the same inputs.
+    _, _, mismatches = await scenario(dut, "holdover", 400, 500, 12)
+    assert not mismatches, "\n".join(mismatches[:20])
