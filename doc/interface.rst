@@ -9,14 +9,20 @@ sections of each window.
 Clock and reset
 ---------------
 
-Everything runs on ``clk``. ``rst`` is synchronous and active high. While
-``rst`` is high, and in the first cycle after it falls, no port accepts a
+Everything runs on ``clk``. ``rst`` is synchronous and active high. Let e_0
+be the last rising edge of ``clk`` at which ``rst`` is sampled high, and e_1,
+e_2 and so on the edges after it. While ``rst`` is high, and in the cycle
+between e_0 and e_1 (the cycle in which ``rst`` falls), no port accepts a
 transfer: ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
 ``s_axil_bvalid``, ``s_axil_rvalid`` and ``m_axis_tvalid`` are low, no pulse
 leaves on ``pps_pulse`` or ``lbk_pulse``, ``fe_cal_sel`` and ``lbk_sel`` are
-zero and the DAC interface is idle (``dac_cs_n`` high, ``dac_sclk`` low).
-Interpolator strobes are ignored in those cycles. Every register returns to
-its reset value, and the ToD restarts at zero.
+zero and the DAC interface is idle (``dac_cs_n`` high, ``dac_sclk`` low). So no
+handshake completes at e_1 or earlier. The ports work normally from the cycle
+between e_1 and e_2, and a request held valid across the release of reset is
+taken at e_2 at the earliest. Interpolator strobes sampled at e_1 or earlier
+are ignored. These rules hold from the first edge that samples ``rst`` high,
+because a synchronous reset takes effect only at an edge. Every register
+returns to its reset value, and the time of day restarts at zero.
 
 Ports
 -----

@@ -14,9 +14,10 @@ AXI4-Lite
 - ``awprot`` and ``arprot`` are ignored.
 - Writes must set every ``wstrb`` bit. A write with any strobe clear returns
   SLVERR and changes nothing.
-- Address bits 15:10 select the window. Window 0 is this unit, windows 1 to 10
+- Address bits 15:10 select the window, and bits 1:0 are ignored, so every
+  access is to the aligned word. Window 0 is this unit, windows 1 to 10
   are forwarded to the units in the order of the register map, and windows 11
-  to 63 return SLVERR with read data zero. Address bits 1:0 are ignored.
+  to 63 return SLVERR with read data zero.
 - A forwarded access that its unit does not acknowledge within 32 cycles
   returns SLVERR. Units acknowledge within 16 cycles.
 - Accesses are served one at a time. When a complete write and a read are

@@ -266,12 +266,12 @@ module skd_csr_axil #(
   // window sees exactly one cycle of request per access.
   assign m_reg_req = req_reg;
   assign m_reg_write = op_write_reg;
-  assign m_reg_addr = op_addr_reg[`SKD_REG_ADDR_W-1:0];
+  assign m_reg_addr = {op_addr_reg[`SKD_REG_ADDR_W-1:2], 2'b00};
   assign m_reg_wdata = op_wdata_reg;
 
   assign local_write = (state_reg == ST_LOCAL) & op_local & op_write_reg & ~partial_write;
   assign local_read = (state_reg == ST_LOCAL) & op_local & ~op_write_reg;
-  assign local_addr = op_addr_reg[`SKD_REG_ADDR_W-1:0];
+  assign local_addr = {op_addr_reg[`SKD_REG_ADDR_W-1:2], 2'b00};
   assign local_wdata = op_wdata_reg;
 
   assign s_axil_bvalid = b_valid_reg;

@@ -191,6 +191,9 @@ async def test_local_registers(dut):
     # partial writes are refused and leave the register alone
     assert await host.write(0x00C, 0xFFFFFFFF, strb=0x3) == SLVERR
     assert await host.read(0x00C) == (0x12345678, OKAY)
+    # byte address bits 1:0 are ignored
+    assert await host.read(0x00F) == (0x12345678, OKAY)
+    assert await host.read(0x001) == (BLOCK_ID, OKAY)
     # unmapped local offsets and windows
     assert (await host.read(0x3F0))[1] == SLVERR
     assert await host.write(0x3F0, 1) == SLVERR
