@@ -24,6 +24,7 @@ module skd_alu_exec (
 
   localparam WORD_W = 64;
   localparam HALF_W = 32;
+  localparam QUARTER_W = 16;
   localparam AMOUNT_W = 7;
 
   // RESULT SELECTS
@@ -57,9 +58,18 @@ module skd_alu_exec (
 
   // STAGE E1: LOW ADD
   wire [WORD_W-1:0] immediate = {{HALF_W{imm[31]}}, imm};
+  // The low word is added in two halves of 16 bits. The upper half is formed
+  // with and without a carry in, and the carry of the lower half picks one.
   wire carry_low_in = carry_in ? (carry ^ subtract) : subtract;
-  wire [HALF_W:0] low_sum = {1'b0, operand_a[31:0]} + {1'b0, addend[31:0]} +
-                            {{HALF_W{1'b0}}, carry_low_in};
+  wire [QUARTER_W:0] low_quarter = {1'b0, operand_a[QUARTER_W-1:0]} +
+      {1'b0, addend[QUARTER_W-1:0]} + {{QUARTER_W{1'b0}}, carry_low_in};
+  wire [QUARTER_W:0] high_quarter = {1'b0, operand_a[HALF_W-1:QUARTER_W]} +
+      {1'b0, addend[HALF_W-1:QUARTER_W]};
+  wire [QUARTER_W:0] high_quarter_carry = {1'b0, operand_a[HALF_W-1:QUARTER_W]} +
+      {1'b0, addend[HALF_W-1:QUARTER_W]} + {{QUARTER_W{1'b0}}, 1'b1};
+  wire [HALF_W:0] low_sum = {
+    low_quarter[QUARTER_W] ? high_quarter_carry : high_quarter, low_quarter[QUARTER_W-1:0]
+  };
 
   // STAGE E1: SHIFTS
   wire [AMOUNT_W-1:0] amount = op_shift_variable ? operand_b[AMOUNT_W-1:0] : {1'b0, imm[5:0]};

@@ -117,12 +117,11 @@ module skd_alu_mul (
 
   // STAGE E3: LOW AND HIGH ADDS
   // The high half is added both without and with a carry in, and the low
-  // carry picks one in E4. x + y + 1 is taken as ~(~x + ~y), which keeps it
-  // a plain two-input add.
+  // carry picks one in E4.
   wire [HALF_W:0] low_sum = {1'b0, e3_sum_reg[HALF_W-1:0]} + {1'b0, e3_carry_reg[HALF_W-1:0]};
   wire [HALF_W-1:0] high_sum = e3_sum_reg[WORD_W-1:HALF_W] + e3_carry_reg[WORD_W-1:HALF_W];
-  wire [HALF_W-1:0] high_sum_inverted = ~e3_sum_reg[WORD_W-1:HALF_W] + ~e3_carry_reg[WORD_W-1:HALF_W];
-  wire [HALF_W-1:0] high_sum_carry = ~high_sum_inverted;
+  wire [HALF_W-1:0] high_sum_carry = e3_sum_reg[WORD_W-1:HALF_W] +
+      e3_carry_reg[WORD_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, 1'b1};
 
   reg [HALF_W-1:0] e4_low_reg;
   reg e4_low_carry_reg;
