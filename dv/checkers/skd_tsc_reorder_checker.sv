@@ -87,14 +87,18 @@ module skd_tsc_reorder_checker #(
   a_tag_count: assert property (@(posedge clk) disable iff (rst) tag_count_reg == gated);
 
   // NEVER OVERFLOWS, NEVER LATE
-  a_no_overflow: assert property (@(posedge clk) disable iff (rst) !forced_pop);
-  // A testbench that drives late records on purpose defines
-  // SKD_TSC_LATE_RECORDS to check the unit's own LATE status instead.
-`ifndef SKD_TSC_LATE_RECORDS
+  // A testbench that breaks the arrival contract on purpose (late records,
+  // a full buffer) defines SKD_TSC_CONTRACT_ERRORS and checks the unit's own
+  // status bits instead of these assertions.
+`ifndef SKD_TSC_CONTRACT_ERRORS
   a_arrival_at_or_after_watermark: assert property (
       @(posedge clk) disable iff (rst) s_valid |-> !arrival_lead[KEY_W-1]);
   a_arrival_within_span: assert property (
       @(posedge clk) disable iff (rst) s_valid |-> arrival_lead < SPAN);
+  a_no_overflow: assert property (@(posedge clk) disable iff (rst) !forced_pop);
+  a_release_order: assert property (
+      @(posedge clk) disable iff (rst)
+      m_valid && last_seen && !last_forced |-> at_or_before(last_key, m_key));
 `endif
 
   // RELEASE
@@ -103,9 +107,6 @@ module skd_tsc_reorder_checker #(
       pop && !forced_pop |-> at_or_before(cells[KEY_W-1:0], watermark));
   a_gated_head_waits: assert property (
       @(posedge clk) disable iff (rst) pop && head_gate |-> forced_pop);
-  a_release_order: assert property (
-      @(posedge clk) disable iff (rst)
-      m_valid && last_seen && !last_forced |-> at_or_before(last_key, m_key));
   a_one_decision_per_gate: assert property (
       @(posedge clk) disable iff (rst) decide |-> !done_reg && gate_active);
   a_sample_after_decision: assert property (

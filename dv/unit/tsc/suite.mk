@@ -13,10 +13,10 @@ ifeq ($(VARIANT),large)
 PARAMS := N_IN=16
 endif
 
-# Deliberately late corrected records, with the checker's arrival
-# assertions replaced by the unit's own LATE status.
+# Corrected records that break the arrival contract on purpose, with the
+# checker's arrival assertions replaced by the unit's own status bits.
 ifeq ($(VARIANT),errors)
 PARAMS      := N_IN=4
-DEFINES     := SKD_TSC_LATE_RECORDS
+DEFINES     := SKD_TSC_CONTRACT_ERRORS
 TEST_MODULE := test_tsc_errors
 endif

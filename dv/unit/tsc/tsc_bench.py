@@ -75,6 +75,7 @@ class TscBench:
         self.pending_injections = deque()
         self.done_injections = []
         self.stamp_count = 0
+        self.forced = {}
 
     # INPUTS
     def drive(self, name, value):
@@ -275,6 +276,16 @@ class TscBench:
             self.drive("s_corr_uncal", int(record.uncal))
             self.drive("s_corr_gate", int(record.gate))
             self.drive("s_corr_lat_range", int(record.lat_range))
+        elif n in self.forced:
+            # A record driven straight onto the corrected bus
+            channel, time, gate = self.forced.pop(n)
+            self.drive("s_corr_valid", 1)
+            self.drive("s_corr_channel", channel)
+            self.drive("s_corr_cal", 0)
+            self.drive("s_corr_uncal", 0)
+            self.drive("s_corr_lat_range", 0)
+            self.drive("s_corr_time", pack(time))
+            self.drive("s_corr_gate", int(gate))
         else:
             self.drive("s_corr_valid", 0)
             self.drive("s_corr_gate", 0)
