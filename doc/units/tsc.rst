@@ -18,11 +18,10 @@ tagged CAL when ``cal_active[ch]`` is high in that same cycle.
 - Strobes in the first three cycles after reset (coarse counts 0, 1 and 2)
   are ignored, because their sampling edges lie before reset.
 - Each channel keeps the codes of its accepted hits in a FIFO of 4 entries.
-- A strobe in cycle s is accepted when its channel's FIFO holds fewer than 4
-  codes. A code is held from cycle s+1 up to and including the cycle e in
-  which its record leaves the merge (see below), so the test in cycle s
-  counts the accepted hits of the channel with strobe cycle at most s-1 and
-  e at least s+1.
+- A code is held in the FIFO from the cycle after its strobe up to and
+  including the cycle e in which its record leaves the merge (see below).
+  The strobe of cycle s is accepted when fewer than 4 accepted hits of its
+  channel have a strobe cycle of at most s-1 and an e of at least s+1.
 - A refused strobe is dropped. It increments the channel's 16-bit saturating
   ``DROP`` counter, and ``capture_drop`` pulses once in cycle s+2 for every
   cycle s that had one or more drops.
@@ -112,9 +111,9 @@ enters and one leaves per cycle at most.
   large build, 64 in the small). A record waits for the watermark at most
   about 1 + 16 + 4 coarse periods plus the pipeline, and while a backlog of
   up to 4 x N_CH records drains the floor stands still, so both terms are
-  needed. The unit tests measured a high-water mark of 32 cells in the large
-  build's backlog case (15 channels hit at counts 0 and 8, one channel with a
-  latency of 16 periods).
+  needed. In the large build's backlog case (15 channels hit at counts 0
+  and 8, one channel with a latency of 16 periods) the high-water mark was
+  32 cells (``make unit-tsc``, test ``backlog``).
 - If a record ever arrives at a full buffer, the head leaves at once and
   the sticky ``OVERFLOW`` bit sets. Nothing is lost, but order may break.
   This must never happen, and the checker asserts it.
@@ -211,16 +210,15 @@ Limitations
 Verification
 ------------
 
-``make unit-tsc`` runs the cocotb suite in three builds (small, large, and
-one with deliberately late records). The testbench drives the stamp bus
-back into the corrected bus through linear tables and fixed latencies, and
-a Python model written from this page predicts merge order and timing,
-drops, stream contents and order, routing, decisions and B's epoch records.
+``make unit-tsc`` runs the cocotb suite in three builds. The small
+(N_IN = 4) and large (N_IN = 16) builds run the same tests, and a third
+build breaks the arrival contract on purpose (late records, stray gate tags,
+an overfilled buffer) with the checker's arrival assertions off. The
+testbench drives the stamp bus back into the corrected bus through linear
+tables and fixed latencies, and a Python model written from this page
+predicts merge order and timing, drops, stream contents, routing, decisions
+and B's epoch records. The stream is checked for non-decreasing time.
 
-The formal harnesses in ``formal/tsc`` run with SymbiYosys from that folder
-(``sby -f merge.sby prove`` and ``sby -f reorder.sby``). They cover capture
-and merge at 3 channels with 2-entry code FIFOs (merge order and exactly-once
-delivery of a freely chosen hit with its code), and the reorder buffer at 4
-cells with 8-bit keys (release order, exactly one cell per held record and
-release within 6 cycles once the watermark has passed it, with the gate
-closed). Results are given in formal/tsc/README.rst.
+The formal harnesses in ``formal/tsc`` check capture and merge at 3
+channels, and the reorder buffer at 4 cells with 6-bit keys. Their
+properties, assumptions and results are listed in formal/tsc/README.rst.
