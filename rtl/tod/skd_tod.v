@@ -194,6 +194,16 @@ module skd_tod #(
   wire [19:0] interval_request;
 
   wire loop_step_live = loop_step_valid & live_reg;
+
+  // Outputs that skipped a target in this cycle, counted for SKIP_TOTAL
+  reg [3:0] skipped_count;
+  integer skip_index;
+  always @(*) begin
+    skipped_count = 4'd0;
+    for (skip_index = 0; skip_index < N_OUT; skip_index = skip_index + 1) begin
+      skipped_count = skipped_count + {3'd0, out_skipped[skip_index]};
+    end
+  end
   wire loop_slew_live = loop_slew_valid & live_reg;
   wire [`SKD_TIME_W-1:0] time_s8 = {tframe_sec, tframe_ns, tframe_frac};
 
@@ -492,6 +502,7 @@ module skd_tod #(
       .event_step_refused  (step_refused),
       .event_step_done     (step_done),
       .event_pulse_skipped (pulse_skipped),
+      .skipped_outputs     (skipped_count),
       .interval_request    (interval_request),
       .active_us           (active_us),
       .active_ns           (active_ns),

@@ -42,6 +42,7 @@ module skd_tod_regs #(
     input wire        event_step_refused,
     input wire        event_step_done,
     input wire        event_pulse_skipped,
+    input wire [ 3:0] skipped_outputs,
     input wire [19:0] interval_request,
     input wire [19:0] active_us,
     input wire [29:0] active_ns,
@@ -280,8 +281,11 @@ module skd_tod_regs #(
     end
   endgenerate
 
+  // SKIPPED TARGETS OF ALL OUTPUTS, SATURATING
+  wire [32:0] skip_sum = {1'b0, skip_total_reg} + {29'd0, skipped_outputs};
+
   // LOAD/STORE READ
-  reg [63:0] ls_value;
+  reg  [63:0] ls_value;
   always @(*) begin
     case (ls_word_reg)
       LS_INTERVAL_US:    ls_value = {44'd0, active_us};
@@ -385,8 +389,8 @@ module skd_tod_regs #(
       if (event_pulse_skipped) events_reg[EVENT_PULSE_SKIPPED] <= 1'b1;
       if (do_write && addr_reg == REG_SKIP_TOTAL) begin
         skip_total_reg <= 32'd0;
-      end else if (event_pulse_skipped && skip_total_reg != 32'hFFFF_FFFF) begin
-        skip_total_reg <= skip_total_reg + 32'd1;
+      end else if (event_pulse_skipped) begin
+        skip_total_reg <= (skip_sum[32]) ? 32'hFFFF_FFFF : skip_sum[31:0];
       end
 
       // LOAD/STORE

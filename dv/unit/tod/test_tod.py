@@ -271,9 +271,12 @@ class TodBench:
             f"step_refused at {self.events['step_refused']}, expected {counts['step_refused']}")
         assert len(self.events["config_error"]) == len(counts["config_error"]), (
             f"config_error at {self.events['config_error']}, expected {counts['config_error']}")
-        skipped = sum(len(output.skip_log) for output in self.model.outputs)
-        assert len(self.events["pulse_skipped"]) == skipped, (
-            f"{len(self.events['pulse_skipped'])} skips, expected {skipped}")
+        # pulse_skipped pulses two cycles before the first cycle of the pair
+        # in which a target was skipped, once for any number of outputs.
+        skipped = sorted({m - 2 for output in self.model.outputs for m in output.skip_log
+                          if m - 2 < cycles})
+        assert self.events["pulse_skipped"] == skipped, (
+            f"skips at {self.events['pulse_skipped']}, expected {skipped}")
         return expected
 
     @staticmethod
@@ -638,3 +641,54 @@ async def registers(dut):
         await FallingEdge(dut.clk)
         dut.hist_rd_en.value = 0
         assert int(dut.hist_rd_data.value) == bench.rows[target]["time"], f"age {age}"
+
+
+PERIODS = [1000, 1250, 2000, 2500, 4000, 5000, 10_000, 12_500, 100_000]
+
+
+@cocotb.test()
+async def random_operations(dut):
+    bench = await make_bench(dut, 60000)
+    bound = random.randrange(BOUND_CAP // 4, BOUND_CAP + 1)
+    await bench.set_bound(bound)
+    await near_second(bench, intervals=99_996, ns=random.randrange(10000),
+                      frac=random.randrange(65536))
+    for index in range(bench.n_out):
+        await bench.configure_output(index, period=random.choice(PERIODS),
+                                     phase_ns=random.randrange(20_000),
+                                     phase_frac=random.randrange(65536),
+                                     width=random.randrange(1, 6))
+        await bench.enable_output(index)
+    for _ in range(7):
+        choice = random.randrange(6)
+        if choice == 0:
+            await bench.set_rate(random.randrange(-(2**31), 2**31))
+        elif choice == 1:
+            await bench.set_loop_rate(random.randrange(-(2**31), 2**31), random.randrange(2))
+        elif choice == 2:
+            await bench.loop_step(amount(0, random.randrange(10000), random.randrange(65536)))
+        elif choice == 3:
+            await bench.host_step(random.randrange(3), random.randrange(3), random.randrange(10000),
+                                  random.randrange(65536))
+        elif choice == 4:
+            await bench.host_slew(random.randrange(3000), random.randrange(bound),
+                                  random.randrange(2))
+        else:
+            await bench.loop_slew(random.randrange(3000), random.randrange(bound),
+                                  random.randrange(2))
+        await bench.wait_tick()
+        await bench.wait_cycles(random.randrange(10, 3000))
+    await bench.wait_cycles(200)
+    bench.check(fields=("time", "tick", "grid", "tag", "interval", "changed", "pulse", "fine",
+                        "slewing"))
+    # skip counters, per output and in total, then cleared by a write
+    total = 0
+    for index, output in enumerate(bench.model.outputs):
+        counted = [m for m in output.skip_log if m - 2 < len(bench.rows)]
+        assert await bench.read(out_addr(index, "skipped")) == len(counted)
+        total += len(counted)
+    assert await bench.read(SKIP_TOTAL) == total
+    await bench.write(SKIP_TOTAL, 0)
+    await bench.write(out_addr(0, "skipped"), 0)
+    assert await bench.read(SKIP_TOTAL) == 0
+    assert await bench.read(out_addr(0, "skipped")) == 0
