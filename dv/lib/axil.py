@@ -1,7 +1,13 @@
 import random
 
+from cocotb.triggers import Lock
+
 RESP_OKAY = 0
 RESP_SLVERR = 2
+
+
+class TransferAborted(Exception):
+    pass
 
 
 class AxiLiteMaster:
@@ -14,6 +20,14 @@ class AxiLiteMaster:
         self.cycles = cycles
         self.rng = rng or random.Random(1)
         self.max_delay = max_delay
+        self.write_lock = Lock()
+        self.read_lock = Lock()
+        self.aborted = False
+        self.idle()
+
+    def abort(self):
+        # Drops every transfer in flight, for a reset in mid-traffic.
+        self.aborted = True
         self.idle()
 
     def idle(self):
@@ -29,6 +43,15 @@ class AxiLiteMaster:
         return int(getattr(self.dut, f"s_axil_{name}").value) == 1
 
     async def write(self, address, data, strobe=0xF, limit=2000, first_cycle=None):
+        # Callers in several tasks share the port, one write at a time.
+        async with self.write_lock:
+            return await self._write(address, data, strobe, limit, first_cycle)
+
+    async def read(self, address, limit=2000, first_cycle=None):
+        async with self.read_lock:
+            return await self._read(address, limit, first_cycle)
+
+    async def _write(self, address, data, strobe, limit, first_cycle):
         dut = self.dut
         waits = {"aw": self._delay(), "w": self._delay(), "b": self._delay()}
         done = {"aw": False, "w": False}
@@ -49,6 +72,8 @@ class AxiLiteMaster:
                 dut.s_axil_wvalid.value = 1
             dut.s_axil_bready.value = int(waits["b"] == 0)
             cycle = await self.cycles.before_rise()
+            if self.aborted:
+                raise TransferAborted(f"write to {address:#06x}")
             for channel in ("aw", "w"):
                 if not done[channel] and self._high(f"{channel}valid") and self._high(f"{channel}ready"):
                     done[channel] = True
@@ -67,7 +92,7 @@ class AxiLiteMaster:
             waits["b"] = max(0, waits["b"] - 1)
         raise AssertionError(f"write to {address:#06x} not answered in {limit} cycles")
 
-    async def read(self, address, limit=2000, first_cycle=None):
+    async def _read(self, address, limit, first_cycle):
         dut = self.dut
         waits = {"ar": self._delay(), "r": self._delay()}
         done = False
@@ -84,6 +109,8 @@ class AxiLiteMaster:
                 dut.s_axil_arvalid.value = 1
             dut.s_axil_rready.value = int(waits["r"] == 0)
             cycle = await self.cycles.before_rise()
+            if self.aborted:
+                raise TransferAborted(f"read of {address:#06x}")
             if not done and self._high("arvalid") and self._high("arready"):
                 done = True
                 self.handshakes["ar"] = cycle
@@ -112,6 +139,8 @@ class AxiLiteMaster:
         assert response == RESP_OKAY, f"write of {data:#x} to {address:#06x} answered {response}"
 
     async def read64(self, address):
-        low = await self.read_ok(address)
-        high = await self.read_ok(address + 4)
+        async with self.read_lock:
+            low, first = await self._read(address, 2000, None)
+            high, second = await self._read(address + 4, 2000, None)
+        assert first == second == RESP_OKAY, f"read of {address:#06x} answered {first}, {second}"
         return (high << 32) | low

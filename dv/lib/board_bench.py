@@ -28,9 +28,15 @@ class SignalHistory:
         self.task = cocotb.start_soon(self._run())
         return self
 
+    def stop(self):
+        self.running = False
+
     async def _run(self):
+        self.running = True
         while True:
             await self.signal.value_change
+            if not self.running:
+                return
             cycle = self.cycles.now()
             value = int(self.signal.value)
             if self.at[-1] == cycle:
@@ -110,6 +116,7 @@ class TdcDriver:
         self.kick = Event()
         self.task = None
         self.enabled = True
+        self.running = True
         dut.tdc_valid.value = 0
         dut.tdc_code.value = 0
 
@@ -118,9 +125,12 @@ class TdcDriver:
         return self
 
     def stop(self):
-        if self.task:
-            self.task.cancel()
+        # The task ends at its next wake-up. A cancel from outside does not
+        # sit well with its combined trigger.
+        self.running = False
+        self.kick.set()
         self.dut.tdc_valid.value = 0
+        self.dut.tdc_code.value = 0
 
     def pin_event(self, channel, time_ps, kind="live", tag=None):
         arrival = time_ps + self.frontends[channel].delay(time_ps)
@@ -174,6 +184,8 @@ class TdcDriver:
             delta = self.cycles.fall_time(target) - int(get_sim_time("ps"))
             self.kick.clear()
             await First(Timer(delta, unit="ps"), self.kick.wait())
+            if not self.running:
+                return
             if int(get_sim_time("ps")) != self.cycles.fall_time(target):
                 continue
             cycle = target

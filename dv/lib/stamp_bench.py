@@ -48,6 +48,11 @@ class StampBench:
         self.driver.start()
         self.stream.start()
 
+    def stop(self):
+        self.driver.stop()
+        self.stream.stop()
+        self.cal_select.stop()
+
     def user_events(self, first_cycle, last_cycle, spacing=32, channels=None, rng=None):
         # One event per channel every `spacing` cycles at a random phase.
         rng = rng or self.bench.rng

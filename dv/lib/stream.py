@@ -27,8 +27,7 @@ class StreamMonitor:
         return self
 
     def stop(self):
-        if self.task:
-            self.task.cancel()
+        self.running = False
         self.dut.m_axis_tready.value = 0
 
     def _probability(self, cycle):
@@ -36,11 +35,16 @@ class StreamMonitor:
 
     async def _run(self):
         dut = self.dut
+        self.running = True
         while True:
             if not int(dut.m_axis_tvalid.value):
                 dut.m_axis_tready.value = int(self.rng.random() < self._probability(self.cycles.now()))
                 await RisingEdge(dut.m_axis_tvalid)
+            if not self.running:
+                return
             cycle = await self.cycles.next_fall()
+            if not self.running:
+                return
             dut.m_axis_tready.value = int(self.rng.random() < self._probability(cycle))
             await self.cycles.before_rise()
             if int(dut.m_axis_tvalid.value):

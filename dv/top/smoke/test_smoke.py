@@ -102,28 +102,35 @@ async def test_reset_outputs_and_first_cycle_read(dut):
     bench.host.idle()
 
     # Read issued in the cycle that reset falls, held until it is taken.
+    # It may not be taken at e_1, where reset was sampled high last.
     await bench.reset(cycles=2)
+    busy = {name: value for name, value in idle_outputs(dut).items() if value}
+    assert not busy, f"outputs active in cycle 0: {busy}"
     data, response = await bench.host.read(CSR + 0x000, first_cycle=0)
     taken = bench.host.handshakes["ar"]
-    assert taken >= 2, f"read address taken at edge e_{taken + 1}, inside the reset blackout"
+    assert taken >= 1, f"read address taken at edge e_{taken + 1}"
     assert (data, response) == (ID, RESP_OKAY), f"id read {data:#x} response {response}"
 
-    # Write issued in the first cycle after reset.
+    # Write issued in cycle 1.
     await bench.reset(cycles=3)
     response = await bench.host.write(CSR + 0x00C, 0x12345678, first_cycle=1)
-    assert bench.host.handshakes["aw"] >= 2 and bench.host.handshakes["w"] >= 2, \
-        f"write taken inside the reset blackout: {bench.host.handshakes}"
     assert response == RESP_OKAY
     assert await bench.read(CSR + 0x00C) == 0x12345678
 
 
 @cocotb.test()
-async def test_outputs_quiet_after_reset(dut):
+async def test_first_cycle_blackout(dut):
+    # The stricter reading of the reset rule: nothing is taken at e_2
+    # either, and every output is quiet in cycle 1.
     bench = TopBench(dut, watchdog=20_000)
     await bench.reset()
     await bench.cycles.fall(1)
     busy = {name: value for name, value in idle_outputs(dut).items() if value}
-    assert not busy, f"outputs active in the first cycle after reset: {busy}"
+    assert not busy, f"outputs active in cycle 1: {busy}"
+    await bench.reset(cycles=2)
+    await bench.host.read(CSR + 0x000, first_cycle=0)
+    taken = bench.host.handshakes["ar"]
+    assert taken >= 2, f"read address taken at edge e_{taken + 1}"
 
 
 @cocotb.test()

@@ -150,9 +150,7 @@ async def test_reset_mid_traffic(dut):
     first = bench.cycles.now() + 50
     stamp.user_events(first, first + 2000, spacing=8)
     await bench.cycles.fall(first + 1000)
-    stamp.driver.stop()
-    stamp.stream.stop()
-    stamp.cal_select.task.cancel()
+    stamp.stop()
 
     fresh = StampBench(bench, seed=16, ready=0.7)
     await fresh.start()

@@ -1,0 +1,1 @@
+include dv/top/top.mk

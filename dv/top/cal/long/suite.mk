@@ -1,0 +1,5 @@
+# Long run outside CI (about 25 minutes):
+#   make suite SUITE=top-cal-long SUITE_DIR=dv/top/cal/long
+include dv/top/top.mk
+VARIANTS := small
+TIMEOUT  := 5400
