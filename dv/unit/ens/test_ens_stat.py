@@ -59,10 +59,11 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
     worst = 0.0
     pulses = []
     cocotb.start_soon(count_pulses(dut.clk, dut.member_drop, pulses))
+    steer = 0.0  # phase that the DAC steering has added to A, ns
     for epoch in range(len(x_ag)):
         if epoch % 37 == 20:
             dac += int(rng.integers(-400, 400))
-        fine = to_fine([x_ag[epoch], x_bg[epoch], x_ab[epoch]])
+        fine = to_fine([x_ag[epoch] + steer, x_bg[epoch], x_ab[epoch] + steer])
         valid = validity[epoch] if validity else 7
         await bench.epoch(fine, valid, dac_prev=dac)
         words = [await bench.reg(WINDOW_AVAR, 0x100 + 4 * j) for j in (3, 4, 6)]
@@ -80,6 +81,8 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
         for got, want in zip(weights, reference.w):
             assert abs(got - want) <= 4, f"epoch {epoch}: weights {weights}, model {reference.w}"
         drops.append((weights, drop))
+        # The code in force from this tick steers A over the coming interval.
+        steer += (dac - DAC_BASE) * GAIN * 2.0**-64 * interval_us * 1000.0
     dut._log.info("%d epochs: worst ensemble time error %.3g ps, worst program %d cycles",
                   len(x_ag), worst * 1e3, max(bench.cycles))
     return bench, drops, len(pulses)
