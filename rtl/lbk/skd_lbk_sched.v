@@ -488,9 +488,12 @@ module skd_lbk_sched #(
 
   // GATE EDGES
   // gate = T(C_inject) + offset, with a signed offset of under 2^27 fine units,
-  // in three steps: fraction, nanoseconds, then the carry or borrow of a second.
+  // in three steps: fraction and nanoseconds apart, the fraction's carry into
+  // the nanoseconds, then the carry or borrow of a second.
   reg  [   FRAC_W:0] low_frac_reg;
   reg  [   FRAC_W:0] high_frac_reg;
+  reg  [   NS_W+1:0] low_ns_base_reg;
+  reg  [   NS_W+1:0] high_ns_base_reg;
   reg  [   NS_W+1:0] low_ns_reg;
   reg  [   NS_W+1:0] high_ns_reg;
   reg  [SEC_LOW_W:0] sec_inc_low_reg;
@@ -510,11 +513,9 @@ module skd_lbk_sched #(
   assign base_ns = inject_time_reg[NS_LSB+:NS_W];
   assign base_sec = inject_time_reg[SEC_LSB+:SEC_W];
   assign low_ns_sum = {2'b00, base_ns} +
-      {{(NS_W + 2 - (OFFSET_W - FRAC_W)) {open_offset_low_reg[OFFSET_W-1]}}, open_offset_low_reg[OFFSET_W-1:FRAC_W]} +
-      {{(NS_W + 1) {1'b0}}, low_frac_reg[FRAC_W]};
+      {{(NS_W + 2 - (OFFSET_W - FRAC_W)) {open_offset_low_reg[OFFSET_W-1]}}, open_offset_low_reg[OFFSET_W-1:FRAC_W]};
   assign high_ns_sum = {2'b00, base_ns} +
-      {{(NS_W + 2 - (OFFSET_W - FRAC_W)) {open_offset_high_reg[OFFSET_W-1]}}, open_offset_high_reg[OFFSET_W-1:FRAC_W]} +
-      {{(NS_W + 1) {1'b0}}, high_frac_reg[FRAC_W]};
+      {{(NS_W + 2 - (OFFSET_W - FRAC_W)) {open_offset_high_reg[OFFSET_W-1]}}, open_offset_high_reg[OFFSET_W-1:FRAC_W]};
 
   function [TIME_W-1:0] normalize;
     input [NS_W+1:0] ns_sum;
@@ -556,12 +557,14 @@ module skd_lbk_sched #(
       3'd1: begin
         low_frac_reg    <= {1'b0, base_frac} + {1'b0, open_offset_low_reg[FRAC_W-1:0]};
         high_frac_reg   <= {1'b0, base_frac} + {1'b0, open_offset_high_reg[FRAC_W-1:0]};
+        low_ns_base_reg <= low_ns_sum;
+        high_ns_base_reg <= high_ns_sum;
         sec_inc_low_reg <= {1'b0, base_sec[SEC_LOW_W-1:0]} + 1'b1;
         sec_dec_low_reg <= {1'b0, base_sec[SEC_LOW_W-1:0]} - 1'b1;
       end
       3'd2: begin
-        low_ns_reg <= low_ns_sum;
-        high_ns_reg <= high_ns_sum;
+        low_ns_reg <= low_ns_base_reg + {{(NS_W + 1) {1'b0}}, low_frac_reg[FRAC_W]};
+        high_ns_reg <= high_ns_base_reg + {{(NS_W + 1) {1'b0}}, high_frac_reg[FRAC_W]};
         low_frac_hold_reg <= low_frac_reg[FRAC_W-1:0];
         high_frac_hold_reg <= high_frac_reg[FRAC_W-1:0];
         sec_reg <= base_sec;
@@ -589,7 +592,8 @@ module skd_lbk_sched #(
   reg  [FINE_W-1:0] record_fine_reg;
   reg  [      26:0] delta_product_reg;
   reg               delta_ok_reg;
-  reg  [WORD_W-1:0] measure_raw_reg;
+  reg  [WORD_W-1:0] record_coarse_reg;
+  reg  [      25:0] offset_total_reg;
   reg  [WORD_W-1:0] measure_reg;
   reg  [  CH_W-1:0] measure_channel_reg;
   wire              decision_sample;
@@ -648,17 +652,22 @@ module skd_lbk_sched #(
   end
 
   always @(posedge clk) begin
+    // The decision fields are registered before any arithmetic, because they
+    // arrive late from the reorder buffer.
     if (decision) begin
-      delta_reg       <= decision_coarse - inject_coarse_reg;
-      record_fine_reg <= decision_fine;
+      record_coarse_reg <= decision_coarse;
+      record_fine_reg   <= decision_fine;
     end
     case (measure_step_reg)
       4'd1: begin
+        delta_reg        <= record_coarse_reg - inject_coarse_reg;
+        offset_total_reg <= {8'd0, record_fine_reg} + {1'b0, open_path_offset_reg};
+      end
+      4'd2: begin
         delta_product_reg <= delta_reg[QUOTIENT_W-1:0] * PERIOD_FINE;
         delta_ok_reg      <= delta_reg[WORD_W-1:QUOTIENT_W] == {(WORD_W - QUOTIENT_W) {1'b0}};
       end
-      4'd2: measure_raw_reg <= {5'd0, delta_product_reg} - {14'd0, record_fine_reg};
-      4'd3: measure_reg <= measure_raw_reg - {7'd0, open_path_offset_reg};
+      4'd3: measure_reg <= {5'd0, delta_product_reg} - {6'd0, offset_total_reg};
       default: begin
       end
     endcase
