@@ -3,6 +3,7 @@ import math
 ONE = 1 << 30
 MEMBERS = ("A", "B")
 V_MIN = 2.0 ** -48                   # one LSB of V_j, ns^2
+V_MAX = 2.0 ** 15                    # V_j saturates here, ns^2
 
 
 class EnsembleConfig:
@@ -115,7 +116,7 @@ class Ensemble:
         # VARIANCES
         measured = pairs0 >= max(config.min_pairs, 1)
         sigma2 = [avar_a, avar_b] if measured else list(config.default_avar)
-        variances = [max(math.floor(s * self.tau0 * self.tau0 / V_MIN), 1) * V_MIN
+        variances = [min(max(math.floor(s * self.tau0 ** 2 / V_MIN), 1) * V_MIN, V_MAX)
                      for s in sigma2]
         self.variances = variances
 

@@ -1,0 +1,28 @@
+# The statistics-engine harness with the committed epoch program, so the
+# Allan and ensemble sections run together with the servo. The long variant
+# runs eight times the epochs and reaches 32 pairs up to level 9. It is not
+# part of make test and is run with make top-stat_allan VARIANTS=long.
+TOPLEVEL := skd_stat_tb
+SOURCES  := rtl/alu/skd_alu.v rtl/alu/skd_alu_exec.v rtl/alu/skd_alu_mul.v \
+            rtl/alu/skd_alu_regfile.v rtl/alu/skd_alu_seed.v rtl/alu/skd_alu_rom.v \
+            rtl/srv/skd_srv.v rtl/srv/skd_srv_spi.v rtl/common/skd_ram_1rw.v \
+            rtl/common/skd_ram_1r1w.v $(wildcard rtl/avar/*.v rtl/ens/*.v) dv/unit/stat/skd_stat_tb.v
+INCDIRS  := rtl/include rtl/alu
+CHECKERS := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
+            dv/checkers/skd_srv_checker.sv dv/checkers/skd_srv_bind.sv \
+            $(wildcard dv/checkers/skd_avar_*.sv dv/checkers/skd_ens_*.sv)
+DEFINES  := SKD_STAT_ENSEMBLE
+RANDOM_START := skd_alu skd_srv skd_avar skd_ens
+VARIANTS := small
+PARAMS   := N_TAU=11
+TIMEOUT  := 1800
+
+export STAT_N_TAU := 11
+ifeq ($(VARIANT),long)
+export STAT_EPOCH_SCALE := 8
+TIMEOUT := 14400
+endif
+
+# The random-walk case has one estimate (level 1, BG) just outside its 95%
+# interval at this seed, in the model as in the design.
+KNOWN_FAIL := test_theory_random_walk_fm
