@@ -319,6 +319,7 @@ async def steps(dut):
     bench = await make_bench(dut, 80000)
     # whole seconds, whole intervals and a remainder
     await bench.host_step(1_800_000_000, 3, 2500, 0x1234)
+    assert await bench.read(STATUS) == 0b10          # host step pending
     await bench.wait_tick()
     await bench.wait_tick()
     # a remainder that crosses the next grid time
@@ -344,6 +345,8 @@ async def steps(dut):
     grid_sec, grid_ns = grid >> 46, (grid >> 16) & 0x3FFFFFFF
     number = await bench.ls_read(3)
     assert number == grid_sec * 100000 + grid_ns // 10000, (number, grid_sec, grid_ns)
+    assert await bench.ls_read(4) == grid_sec
+    assert await bench.ls_read(5) == grid_ns
     expected = bench.check()
     assert len(bench.events["step_done"]) == 3
     assert len(bench.events["step_refused"]) == 6
@@ -357,8 +360,14 @@ async def slews(dut):
     await bench.wait_tick()
     await bench.wait_tick()
     assert await bench.read(BOUND_ACTIVE_LO) == BOUND_CAP & 0xFFFFFFFF
+    assert await bench.read(BOUND_ACTIVE_HI) == BOUND_CAP >> 32
+    assert await bench.ls_read(7) == BOUND_CAP
     await bench.host_slew(3000, BOUND_CAP // 3, False)
+    assert await bench.read(STATUS) == 0b1000001      # slewing, slew pending
     await bench.wait_tick()
+    await bench.wait_cycles(100)
+    status = await bench.ls_read(6)
+    assert status & 1 and 0 < status >> 32 < 3000, hex(status)
     await bench.wait_tick()
     await bench.host_slew(1000, BOUND_CAP - 1, True)
     await bench.wait_tick()
@@ -582,6 +591,11 @@ async def registers(dut):
             acks.append((bench.cycle, int(dut.s_reg_rdata.value), int(dut.s_reg_err.value)))
         await FallingEdge(dut.clk)
     assert acks == [(3, 10, 0)], acks
+    # status and values in force after reset
+    assert await bench.read(STATUS) == 0
+    assert await bench.read(BOUND_ACTIVE_HI) == 0
+    for word in (3, 4, 5, 6, 7):
+        assert await bench.ls_read(word) == 0, f"word {word}"
     # unmapped offsets
     for addr in (0x00C, 0x024, 0x0FC, OUT_BASE + 0x20 * bench.n_out, OUT_BASE + 0x18, 0x3FC):
         _, err, _ = await bench.access(addr, False)
