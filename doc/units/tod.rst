@@ -80,9 +80,10 @@ taking tick samples, as of cycle C - 6:
   otherwise the RATE register as written by a write acknowledged in cycle
   C - 6 or earlier. RATE_ACTIVE shows the rate taken.
 - a pending slew (requested with its acknowledge or ``loop_slew_valid`` in
-  cycle C - 7 or earlier). The host's slew wins over the loop's, and the loop's
+  cycle C - 8 or earlier). The host's slew wins over the loop's, and the loop's
   is then dropped with ``config_error``.
-- a pending bound, if no slew is pending, starting or running.
+- a pending bound (requested with its acknowledge in cycle C - 8 or earlier),
+  if no slew is pending, starting or running.
 
 The new rate, bound and slew act on INC(n) from n = C + 31 on. A tick that
 does not take leaves everything pending for the next one.
@@ -101,8 +102,9 @@ while another runs replaces it.
   ``config_error``. The bound after reset is 0.
 - A request whose remainder is not below the bound in force is refused with
   ``config_error``.
-- ``tod_slewing`` is high from the cycle after a request is accepted until
-  cycle C + 14 + n of the tick C that took it, inclusive.
+- ``tod_slewing`` is high from the second cycle after the request (its
+  acknowledge or ``loop_slew_valid``) until cycle C + 14 + n of the tick C
+  that took it, inclusive.
 
 With b at its cap the per-cycle change of INC is below 0.51 ps, and INC stays
 above 2 ns, so time keeps advancing through any slew.

@@ -102,6 +102,21 @@ module skd_tod #(
   reg [47:0] bound_pend_value_reg;
   reg bound_pend_reg;
   reg bound_error_reg;
+  reg bound_check_reg;
+  reg bound_hi_above_reg;
+  reg bound_hi_equal_reg;
+  reg bound_lo_above_reg;
+  reg host_check_reg;
+  reg host_hi_below_reg;
+  reg host_hi_equal_reg;
+  reg host_lo_below_reg;
+  reg loop_check_reg;
+  reg loop_hi_below_reg;
+  reg loop_hi_equal_reg;
+  reg loop_lo_below_reg;
+  reg [31:0] loop_in_count_reg;
+  reg [43:0] loop_in_rem_reg;
+  reg loop_in_negative_reg;
   reg host_slew_pend_reg;
   reg [31:0] host_slew_count_reg;
   reg [43:0] host_slew_rem_reg;  // below the bound, so below 2^41
@@ -239,8 +254,11 @@ module skd_tod #(
   wire slew_busy = host_slew_pend_reg | loop_slew_pend_reg | slew_start_reg | counter_slewing;
   wire take_bound = take_at_tick & bound_pend_reg & ~slew_busy;
   wire [47:0] next_bound = take_bound ? bound_pend_value_reg : bound_active_reg;
-  wire host_slew_ok = (slew_rem < bound_active_reg);
-  wire loop_slew_ok = (loop_slew_rem < bound_active_reg);
+  // Requests are checked against the cap or the bound in force in two
+  // 24-bit halves, registered, and decided in the next cycle.
+  wire bound_above = bound_hi_above_reg | (bound_hi_equal_reg & bound_lo_above_reg);
+  wire host_slew_ok = host_hi_below_reg | (host_hi_equal_reg & host_lo_below_reg);
+  wire loop_slew_ok = loop_hi_below_reg | (loop_hi_equal_reg & loop_lo_below_reg);
   wire [43:0] start_rem = start_slew ? (start_host_slew ? host_slew_rem_reg : loop_slew_rem_reg) :
       slew_rem_reg;
   wire start_negative = start_slew ? (start_host_slew ? host_slew_negative_reg :
@@ -254,6 +272,21 @@ module skd_tod #(
       bound_pend_value_reg    <= 48'd0;
       bound_pend_reg          <= 1'b0;
       bound_error_reg         <= 1'b0;
+      bound_check_reg         <= 1'b0;
+      bound_hi_above_reg      <= 1'b0;
+      bound_hi_equal_reg      <= 1'b0;
+      bound_lo_above_reg      <= 1'b0;
+      host_check_reg          <= 1'b0;
+      host_hi_below_reg       <= 1'b0;
+      host_hi_equal_reg       <= 1'b0;
+      host_lo_below_reg       <= 1'b0;
+      loop_check_reg          <= 1'b0;
+      loop_hi_below_reg       <= 1'b0;
+      loop_hi_equal_reg       <= 1'b0;
+      loop_lo_below_reg       <= 1'b0;
+      loop_in_count_reg       <= 32'd0;
+      loop_in_rem_reg         <= 44'd0;
+      loop_in_negative_reg    <= 1'b0;
       host_slew_pend_reg      <= 1'b0;
       host_slew_count_reg     <= 32'd0;
       host_slew_rem_reg       <= 44'd0;
@@ -272,9 +305,28 @@ module skd_tod #(
     end else begin
       step_done_pipe_reg <= {step_done_pipe_reg[STEP_DONE_DELAY-2:0], step_applied};
 
+      // REQUEST CHECKS
+      bound_check_reg    <= bound_write;
+      bound_hi_above_reg <= bound_value[47:24] > BOUND_CAP[47:24];
+      bound_hi_equal_reg <= bound_value[47:24] == BOUND_CAP[47:24];
+      bound_lo_above_reg <= bound_value[23:0] > BOUND_CAP[23:0];
+      host_check_reg     <= slew_go;
+      host_hi_below_reg  <= slew_rem[47:24] < bound_active_reg[47:24];
+      host_hi_equal_reg  <= slew_rem[47:24] == bound_active_reg[47:24];
+      host_lo_below_reg  <= slew_rem[23:0] < bound_active_reg[23:0];
+      loop_check_reg     <= loop_slew_live;
+      loop_hi_below_reg  <= loop_slew_rem[47:24] < bound_active_reg[47:24];
+      loop_hi_equal_reg  <= loop_slew_rem[47:24] == bound_active_reg[47:24];
+      loop_lo_below_reg  <= loop_slew_rem[23:0] < bound_active_reg[23:0];
+      if (loop_slew_live) begin
+        loop_in_count_reg    <= loop_slew_count;
+        loop_in_rem_reg      <= loop_slew_rem[43:0];
+        loop_in_negative_reg <= loop_slew_negative;
+      end
+
       // BOUND
-      bound_error_reg <= bound_write & (bound_value > BOUND_CAP);
-      if (bound_write && bound_value <= BOUND_CAP) begin
+      bound_error_reg <= bound_check_reg & bound_above;
+      if (bound_check_reg && !bound_above) begin
         bound_pend_reg       <= 1'b1;
         bound_pend_value_reg <= bound_value;
       end else if (take_bound) begin
@@ -300,23 +352,23 @@ module skd_tod #(
       // SLEW REQUESTS
       // The host's request wins over the loop's at one tick, and the loop's
       // is then dropped with a configuration error.
-      slew_error_reg <= (slew_go & ~host_slew_ok) | (loop_slew_live & ~loop_slew_ok) |
-          (start_host_slew & loop_slew_pend_reg & ~loop_slew_live);
+      slew_error_reg <= (host_check_reg & ~host_slew_ok) | (loop_check_reg & ~loop_slew_ok) |
+          (start_host_slew & loop_slew_pend_reg);
       if (start_slew) begin
         host_slew_pend_reg <= 1'b0;
         loop_slew_pend_reg <= 1'b0;
       end
-      if (slew_go && host_slew_ok) begin
+      if (host_check_reg && host_slew_ok) begin
         host_slew_pend_reg     <= 1'b1;
         host_slew_count_reg    <= slew_count;
         host_slew_rem_reg      <= slew_rem[43:0];
         host_slew_negative_reg <= slew_negative;
       end
-      if (loop_slew_live && loop_slew_ok) begin
+      if (loop_check_reg && loop_slew_ok) begin
         loop_slew_pend_reg     <= 1'b1;
-        loop_slew_count_reg    <= loop_slew_count;
-        loop_slew_rem_reg      <= loop_slew_rem[43:0];
-        loop_slew_negative_reg <= loop_slew_negative;
+        loop_slew_count_reg    <= loop_in_count_reg;
+        loop_slew_rem_reg      <= loop_in_rem_reg;
+        loop_slew_negative_reg <= loop_in_negative_reg;
       end
     end
   end

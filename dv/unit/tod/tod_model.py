@@ -14,7 +14,7 @@ JOB_GAP = 20           # a tick less than 20 cycles after a taking tick takes no
 STEP_DELAY = 7         # a step shows in tod_time from index C + 7
 STEP_READY = 35        # a step applies at the first tick at or after request + 35
 INTERVAL_LEAD = 8      # an interval acked at a is pending for ticks at a + 8 on
-SLEW_LEAD = 7          # a slew or bound acked at a is pending for ticks at a + 7 on
+SLEW_LEAD = 8          # a slew or bound acked at a is pending for ticks at a + 8 on
 SLEW_FALL = 15        # tod_slewing falls at C + 15 + n for a slew taken at C
 ENABLE_FIRST = 12      # an output enabled at ack a is examined from index a + 12
 DECIDE_GAP = 6         # after a decision at m the next target is examined from m + 6
@@ -279,7 +279,7 @@ class TodModel:
         if value > BOUND_CAP:
             self.counts["config_error"].append(n)
         else:
-            self.bound_pend = (value, n + 1)
+            self.bound_pend = (value, n + SLEW_LEAD - TAKE_LEAD)
 
     def ev_interval(self, n, us):
         eps = interval_decode(us)
@@ -292,15 +292,15 @@ class TodModel:
         if rem >= self.bound:
             self.counts["config_error"].append(n)
         else:
-            self.slew_host = (count, rem, neg, n + 1)
-            self.slew_requests.append(n + 1)
+            self.slew_host = (count, rem, neg, n + SLEW_LEAD - TAKE_LEAD)
+            self.slew_requests.append(n + SLEW_LEAD - TAKE_LEAD)
 
     def ev_loop_slew(self, n, count, rem, neg):
         if rem >= self.bound:
             self.counts["config_error"].append(n)
         else:
-            self.slew_loop = (count, rem, neg, n + 1)
-            self.slew_requests.append(n + 1)
+            self.slew_loop = (count, rem, neg, n + SLEW_LEAD - TAKE_LEAD)
+            self.slew_requests.append(n + SLEW_LEAD - TAKE_LEAD)
 
     def _step_check(self, step):
         if step["loop"]:
