@@ -129,6 +129,7 @@ module skd_alu_exec (
     input [WORD_W-1:0] value;
     integer bit_index;
     begin
+      reverse = {WORD_W{1'b0}};
       for (bit_index = 0; bit_index < WORD_W; bit_index = bit_index + 1) begin
         reverse[bit_index] = value[WORD_W-1-bit_index];
       end

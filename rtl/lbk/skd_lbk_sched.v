@@ -109,6 +109,7 @@ module skd_lbk_sched #(
     input [CODE_W-1:0] value;
     integer bit_index;
     begin
+      bit_reverse = {CODE_W{1'b0}};
       for (bit_index = 0; bit_index < CODE_W; bit_index = bit_index + 1) begin
         bit_reverse[bit_index] = value[CODE_W-1-bit_index];
       end
