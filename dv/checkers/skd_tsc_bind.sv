@@ -8,6 +8,9 @@ bind skd_tsc skd_tsc_checker #(
     .accepted       (u_capture.accepted),
     .code_valid     (u_capture.code_valid),
     .code_pop       (code_pop),
+    .accept_code    (u_capture.in_code_reg),
+    .accept_cal     (u_capture.in_cal_reg),
+    .accept_coarse  (u_capture.in_coarse_reg),
     .group_overflow (group_overflow),
     .flight_overflow(flight_overflow),
     .emit_valid     (emit_valid),
@@ -15,6 +18,8 @@ bind skd_tsc skd_tsc_checker #(
     .hist_coarse    (u_merge.head_coarse_reg),
     .stamp_valid    (m_stamp_valid),
     .stamp_channel  (m_stamp_channel),
+    .stamp_code     (m_stamp_code),
+    .stamp_cal      (m_stamp_cal),
     .stamp_coarse   (m_stamp_coarse),
     .watermark      (watermark),
     .route_valid    (u_route.cmp_valid_reg),
@@ -58,5 +63,6 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
     .gate_active  (gate_active),
     .m_valid      (m_valid),
     .m_key        (m_key),
-    .m_sample     (m_sample)
+    .m_sample     (m_sample),
+    .head_due     (head_due)
 );

@@ -10,6 +10,9 @@ module skd_tsc_checker #(
     input logic [N_CH-1:0] accepted,
     input logic [N_CH-1:0] code_valid,
     input logic [N_CH-1:0] code_pop,
+    input logic [N_CH*8-1:0] accept_code,
+    input logic [N_CH-1:0]   accept_cal,
+    input logic [31:0]       accept_coarse,
     input logic            group_overflow,
     input logic            flight_overflow,
     input logic            emit_valid,
@@ -19,6 +22,8 @@ module skd_tsc_checker #(
     input logic [31:0] hist_coarse,
     input logic        stamp_valid,
     input logic [ 4:0] stamp_channel,
+    input logic [ 7:0] stamp_code,
+    input logic        stamp_cal,
     input logic [31:0] stamp_coarse,
 
     // WATERMARK
@@ -77,6 +82,62 @@ module skd_tsc_checker #(
 
   logic [31:0] stamp_step;
   assign stamp_step = stamp_coarse - last_coarse;
+
+  // SHADOW OF EVERY ACCEPTED HIT
+  // Each channel keeps {coarse, cal, code} of its accepted hits in order, and
+  // every stamped record must be the oldest one of its channel.
+  localparam SHADOW_W = 41;
+  localparam MERGE_WAIT_MAX = CODE_DEPTH * N_CH + 8;
+  logic [SHADOW_W-1:0] shadow      [N_CH][CODE_DEPTH + 2];
+  int                  shadow_head [N_CH];
+  int                  shadow_count[N_CH];
+  int                  waited      [N_CH];
+  logic [SHADOW_W-1:0] stamp_word;
+  logic                stamp_known;
+  logic                stamp_match;
+  assign stamp_word = {stamp_coarse, stamp_cal, stamp_code};
+  always_comb begin
+    stamp_known = stamp_channel < N_CH && shadow_count[stamp_channel] > 0;
+    stamp_match = stamp_known
+               && shadow[stamp_channel][shadow_head[stamp_channel]] == stamp_word;
+  end
+
+  localparam RING = CODE_DEPTH + 2;
+  int merge_wait;
+  always_comb begin
+    merge_wait = 0;
+    for (int ch = 0; ch < N_CH; ch++) begin
+      if (waited[ch] > merge_wait) merge_wait = waited[ch];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ch = 0; ch < N_CH; ch++) begin
+      if (rst) begin
+        shadow_head[ch]  <= 0;
+        shadow_count[ch] <= 0;
+        waited[ch]       <= 0;
+      end else begin
+        if (accepted[ch]) begin
+          shadow[ch][(shadow_head[ch] + shadow_count[ch]) % RING] <=
+              {accept_coarse, accept_cal[ch], accept_code[ch*8+:8]};
+        end
+        if (stamp_valid && stamp_channel == ch && shadow_count[ch] > 0) begin
+          shadow_head[ch] <= (shadow_head[ch] + 1) % RING;
+        end
+        shadow_count[ch] <= shadow_count[ch] + int'(accepted[ch])
+            - int'(stamp_valid && stamp_channel == ch && shadow_count[ch] > 0);
+        waited[ch] <= (code_valid[ch] && !code_pop[ch]) ? waited[ch] + 1 : 0;
+      end
+    end
+  end
+
+  // Stamped records trail their pops by one cycle, so the shadow is checked
+  // when the stamp appears and every held hit must be popped in time.
+  a_stamp_is_oldest_hit: assert property (
+      @(posedge clk) disable iff (rst) stamp_valid |-> stamp_match);
+  a_merge_progress: assert property (
+      @(posedge clk) disable iff (rst) merge_wait < MERGE_WAIT_MAX);
 
   // CAPTURE
   a_group_fifo_never_full: assert property (

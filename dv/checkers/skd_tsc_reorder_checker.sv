@@ -23,7 +23,8 @@ module skd_tsc_reorder_checker #(
     input logic               gate_active,
     input logic               m_valid,
     input logic [KEY_W-1:0]   m_key,
-    input logic               m_sample
+    input logic               m_sample,
+    input logic               head_due
 );
 
   // The keys held lie within a quarter of the key range of the watermark,
@@ -51,10 +52,25 @@ module skd_tsc_reorder_checker #(
     end
   end
 
-  int held;
+  // Count and key sum of the records held: a record lost or doubled inside
+  // the buffer changes one of them.
+  int               held;
+  logic [KEY_W-1:0] key_sum;
+  logic [KEY_W-1:0] cell_sum;
   always_ff @(posedge clk) begin
-    if (rst) held <= 0;
-    else held <= held + int'(s_valid) - int'(pop);
+    if (rst) begin
+      held    <= 0;
+      key_sum <= '0;
+    end else begin
+      held    <= held + int'(s_valid) - int'(pop);
+      key_sum <= key_sum + (s_valid ? s_key : '0) - (pop ? cells[KEY_W-1:0] : '0);
+    end
+  end
+  always_comb begin
+    cell_sum = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (valid_reg[i]) cell_sum = cell_sum + cells[i*CELL_W+:KEY_W];
+    end
   end
 
   logic [KEY_W-1:0] last_key;
@@ -84,6 +100,7 @@ module skd_tsc_reorder_checker #(
       @(posedge clk) disable iff (rst) level_reg == $countones(valid_reg));
   a_nothing_lost: assert property (
       @(posedge clk) disable iff (rst) held == $countones(valid_reg));
+  a_keys_kept: assert property (@(posedge clk) disable iff (rst) key_sum == cell_sum);
   a_tag_count: assert property (@(posedge clk) disable iff (rst) tag_count_reg == gated);
 
   // NEVER OVERFLOWS, NEVER LATE
@@ -105,6 +122,8 @@ module skd_tsc_reorder_checker #(
   a_release_due: assert property (
       @(posedge clk) disable iff (rst)
       pop && !forced_pop |-> at_or_before(cells[KEY_W-1:0], watermark));
+  a_due_head_leaves: assert property (
+      @(posedge clk) disable iff (rst) valid_reg[0] && head_due && !head_gate |-> pop);
   a_gated_head_waits: assert property (
       @(posedge clk) disable iff (rst) pop && head_gate |-> forced_pop);
   a_one_decision_per_gate: assert property (

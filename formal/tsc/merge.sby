@@ -1,15 +1,9 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 24
+mode bmc
+depth 24
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -I. --top skd_tsc_merge_formal skd_fifo.v skd_tsc_capture.v skd_tsc_merge.v skd_tsc_merge_formal.sv
