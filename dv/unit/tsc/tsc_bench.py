@@ -56,7 +56,6 @@ class TscBench:
         self.reg_ops = deque()
         self.reg_results = []
         self.reg_wait = None
-        self.debug = False
         self.cycle = 0
         self.drive_cache = {}
         self.start_model()
@@ -263,8 +262,6 @@ class TscBench:
                                and inj.start <= record.time <= inj.end)
             if record.gate:
                 inj.tagged.append(record)
-            if inj is not None and record.channel == inj.channel and self.debug:
-                self.dut._log.info("gate %s %d %d %d", record, inj.start, inj.end, record.gate)
             self.drive("s_corr_valid", 1)
             self.drive("s_corr_channel", record.channel)
             self.drive("s_corr_code", record.code)
