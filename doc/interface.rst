@@ -64,6 +64,13 @@ interpolator drives ``tdc_valid[ch]`` high for one cycle with the code in the
 cycle that e_(C+3) starts. The code encodes the delay from the event to e_C,
 which lies in [0, P).
 
+While ``fe_cal_sel[ch]`` is high in the cycle in which an edge of oscillator B
+reaches the pin, that edge goes to the interpolator of channel ch, and the
+channel's live input is blocked. The loopback pulse is ORed into the live
+input of the front end that ``lbk_sel`` selects, so the live input is not
+blocked, and a live event and a return that reach one front end within its
+dead time give one strobe, the earlier of the two.
+
 A fine-delayed output (``pps_pulse`` or ``lbk_pulse``) that is high in the
 cycle that e_C starts, with code f, leaves the delay line at
 t(e_C) + f x P / 256.

@@ -65,6 +65,11 @@ window is a duplicate. A record outside every window is counted as early
 Sawtooth corrections
 --------------------
 
+The host tags a correction with the low 8 bits of the UTC epoch number
+(whole seconds times epochs per second plus the index of the epoch in its
+second) of the grid time that the pulse marks. This equals ``epoch_tag`` of
+that epoch while the time of day is within I/2 of UTC.
+
 The host writes a word to CORRECTION: bits 31:24 the tag, bits 23:0 the
 signed correction c, which is added to the measured time. The FIFO holds 16
 words. A write to a full FIFO is dropped, counted as FULL and sets

@@ -225,6 +225,21 @@ any frame in progress with ``dac_cs_n`` high, and clears LOOP bit 20. During
 reset and in the first cycle after it no pulse leaves, no register request
 is acknowledged and no load/store access is taken.
 
+Servo disabled and slew bound
+-----------------------------
+
+With ``CTRL.ENABLE`` clear the servo section of the program makes no DAC,
+rate, step or slew request and leaves its state as it is. The rest of the
+program still runs every epoch: the inputs, the gate centre ``PREDICTED``
+of the GNSS reference (written in every epoch with a valid offset), the Allan
+estimator and the ensemble.
+
+The program splits a slew with the bound in ``SLEW_BOUND_LOW`` and
+``SLEW_BOUND_HIGH`` of this window, and the time-of-day unit applies it with
+the bound in its own window. The host must write the same value to both. A
+loop slew whose remainder is not below the time-of-day bound is refused by
+that unit.
+
 Measured results
 ----------------
 
