@@ -65,6 +65,26 @@ one record per cycle. Nothing after the merge stalls, so the record buses carry
 #. Routing (``skd_tsc``). To the stream, ``skd_gref``, ``skd_pm``, the loopback
    tracker and the histogram.
 
+Reorder across steps and latency changes
+-----------------------------------------
+
+The reorder buffer compares short keys of the corrected time, so two events
+stay comparable only while they lie within the buffer's span. Two rules keep
+the order across events that move the time of day or a latency:
+
+- The watermark never moves back. It keeps its largest value when
+  ``lat_max`` rises. A record that arrives below the watermark is released at
+  once in arrival order and counted as LATE. The tracker moves a latency by
+  far less than the watermark's margin per epoch, so only a host load of a
+  latency can do this, and the host loads a channel's latency while the
+  channel is disabled.
+- A forward step of the time of day is applied at a tick, and every record
+  whose coarse count is at or after the step's cycle carries the next step
+  generation. A record of a newer generation is ordered after every record
+  of the older one, and the watermark carries the generation of the records
+  it was formed from. Steps come at least one interval apart, far more than
+  the buffer's span, so at most two generations meet in the buffer.
+
 Unit interfaces
 ---------------
 
