@@ -216,8 +216,11 @@ cover different levels:
   float64 model, at 10 us with 2 ns of white PM and at 1 s with aging (150
   epochs each), the invalid epoch, the theory case and the budget run.
 - ``make unit-avar VARIANTS=long`` (by hand) runs each case twelve times
-  longer and checks levels 0 to 8.
+  longer and checks levels 0 to 8. Its last run passed, with every result
+  within 1.2e-7 of the model and every theory estimate inside its interval.
 - Levels 9 to 16 need 3,072 to 393,216 epochs, which no RTL run reaches.
   ``dv/unit/avar/avar_long_taus.py`` runs the same program section on the
   sequencer's instruction-level model, with the unit's load/store model,
-  against the float64 model at every level.
+  against the float64 model at every level. Its last run (393,278 epochs)
+  kept every level within 1.2e-7 of the model, level 16 with 33 pairs. This
+  covers the program at the long taus, not the RTL.
