@@ -9,7 +9,7 @@ UNIT_SUITES := $(sort $(patsubst dv/unit/%/suite.mk,%,$(wildcard dv/unit/*/suite
 TOP_SUITES  := $(sort $(patsubst dv/top/%/suite.mk,%,$(wildcard dv/top/*/suite.mk)))
 SUITES      := $(addprefix unit-,$(UNIT_SUITES)) $(addprefix top-,$(TOP_SUITES))
 
-.PHONY: help test coverage lint elab mutants suite run-one lint-files
+.PHONY: help test coverage lint elab mutants suite run-one lint-files FORCE
 
 # BUILDS
 DESIGN_TOP    := skd_gnssdo
@@ -89,13 +89,20 @@ SUITE_BUILD := $(BUILD)/$(MODE)/$(SUITE)
 RUN_NAME    := $(SUITE)$(if $(VARIANT),.$(VARIANT))
 RUN_DIR     := $(SUITE_BUILD)/$(or $(VARIANT),default)
 
-suite:
+# Variants are targets of their own, so that make -j runs them in parallel.
+SUITE_VARIANTS := $(or $(VARIANTS),default)
+
+suite: $(addprefix variant-,$(SUITE_VARIANTS))
+
+$(SUITE_BUILD)/variants: FORCE
 	@mkdir -p $(SUITE_BUILD)
-	@echo "$(or $(VARIANTS),default)" > $(SUITE_BUILD)/variants
-	+@status=0; for variant in $(or $(VARIANTS),default); do \
-	    $(MAKE) --no-print-directory run-one SUITE=$(SUITE) SUITE_DIR=$(SUITE_DIR) \
-	        VARIANT=$$(test $$variant = default || echo $$variant) || status=1; \
-	done; exit $$status
+	@echo "$(SUITE_VARIANTS)" > $@
+
+variant-%: $(SUITE_BUILD)/variants
+	+@$(MAKE) --no-print-directory run-one SUITE=$(SUITE) SUITE_DIR=$(SUITE_DIR) \
+	    VARIANT=$(filter-out default,$*)
+
+FORCE:
 
 run-one: $(MODE)-run
 	@$(PYTHON) dv/results.py run --dir $(RUN_DIR) --name $(RUN_NAME) \
