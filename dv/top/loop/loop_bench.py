@@ -1,0 +1,173 @@
+import numpy as np
+
+from allan import binary32_bits, binary32_value
+from board import GnssReceiver, Interpolator
+from board_bench import DacSlave, PulseMonitor
+from ensemble import EnsembleConfig
+from gnss_bench import INTERVAL_CYCLES, INTERVAL_PS, GnssBench
+from gref import TRACKING
+from loop_model import LoopModel
+from servo import ServoConfig
+from timebase import signed
+from top_bench import CSR, ENS, GREF, PM, SRV, TOD, TopBench
+
+BOUND_CAP = 1_717_986_918_400
+UTC_FRACTION_PS = 1e12 - 16 * INTERVAL_PS + 1234.5
+NEVER = 0xFFFFFFFF
+FIRST_PULSE = 3                      # the first pulse after the step to UTC
+IRQ_LOCK = 1 << 3
+IRQ_HOLDOVER = 1 << 4
+IRQ_MEMBER_DROP = 1 << 14
+
+
+class LoopRun:
+    """The whole block at a 10 us interval on the board: oscillator A
+    steered by the DAC frames, B, the GNSS receiver with its sawtooth
+    corrections written by the host, and output 0 pulsing every interval.
+    The ToD is first stepped to UTC plus a lead, and the loop takes over
+    from acquisition. Every epoch is run through the loop model as well."""
+
+    def __init__(self, dut, seed, lead_ps, epochs, noise_ps=30.0, tc_log2=8, cap=1 << 30,
+                 a_offset=1e-9, b_offset=-5e-10, efc_gain=1.05e-13, b_steps=(),
+                 default_avar=(1e-13, 1e-13)):
+        self.bench = TopBench(dut, seed=seed, watchdog=(epochs + 8) * INTERVAL_CYCLES)
+        self.gnss = GnssBench(self.bench, seed, utc_fraction_ps=UTC_FRACTION_PS,
+                              noise_ps=noise_ps)
+        stamp = self.gnss.stamp
+        # Uniform bins, so that the linear table of a fresh reset has no
+        # integral error and the measurement noise is the bin width alone.
+        for channel in range(self.bench.n_ch):
+            stamp.interpolators[channel] = Interpolator(seed=channel, spread=0.0)
+        stamp.clock.offset = a_offset
+        stamp.clock.efc_gain = efc_gain
+        stamp.oscillator_b.offset = b_offset
+        # B steps (pulse index, fractional step) land on B's first edge at
+        # or after that grid time.
+        self.first = FIRST_PULSE
+        for index, size in b_steps:
+            edge = stamp.oscillator_b.first_edge_at_or_after(self.gnss.receiver.grid_time(index))
+            stamp.oscillator_b.add_step(edge, size)
+        self.lead = lead_ps
+        self.epochs = epochs
+        self.servo_config = ServoConfig(tc_log2=tc_log2, slew_bound=BOUND_CAP)
+        # The level-0 hat at 10 us is dominated by the record quantization,
+        # which the model leaves out, so the weights stay on the default
+        # variances (MIN_PAIRS out of reach).
+        defaults = [binary32_value(binary32_bits(value)) for value in default_avar]
+        self.ensemble_config = EnsembleConfig(cap=cap, efc_gain=1844674 / 2.0 ** 64,
+                                              min_pairs=NEVER, default_avar=defaults)
+        self.model = LoopModel(0.0, noise_ps / 1e3, a_offset=a_offset, b_offset=b_offset,
+                               efc_gain=efc_gain, servo=self.servo_config,
+                               ensemble=self.ensemble_config,
+                               b_steps=[(index - self.first, size) for index, size in b_steps])
+        self.receiver = GnssReceiver(INTERVAL_PS, noise_ps, seed=seed + 7)
+        self.dac = DacSlave(dut, self.bench.cycles, stamp.clock)
+        self.pulses = PulseMonitor(dut, self.bench.cycles, stamp.clock, self.bench.n_out)
+        self.records = []
+        self.failures = []
+        self.noise = {}
+
+    # SET-UP
+    async def start(self):
+        bench, gnss = self.bench, self.gnss
+        await gnss.start()
+        self.dac.start()
+        self.pulses.start()
+        await bench.write(TOD + 0x040, BOUND_CAP & 0xFFFFFFFF)
+        await bench.write(TOD + 0x044, BOUND_CAP >> 32)
+        await bench.write(SRV + 0x18, BOUND_CAP & 0xFFFFFFFF)
+        await bench.write(SRV + 0x1C, BOUND_CAP >> 32)
+        await bench.write(SRV + 0x04, self.servo_config.fit_log2 << 8 | self.servo_config.tc_log2)
+        await bench.write(ENS + 0x000, self.ensemble_config.cap)
+        await bench.write(ENS + 0x010, NEVER)
+        for j, value in enumerate(self.ensemble_config.default_avar):
+            await bench.write(ENS + 0x040 + 4 * j, binary32_bits(value))
+        seconds, intervals, remainder = gnss.step_to_utc(self.lead, 2 * INTERVAL_CYCLES)
+        applied = await gnss.host_step(seconds, intervals, remainder)
+        await bench.write(SRV + 0x00, 1)
+        await bench.write(TOD + 0x100, 10_000)
+        # The first output target is the next whole second of the ToD, so
+        # the output is enabled once the ToD is on UTC.
+        await bench.cycles.fall(applied + 60)
+        await bench.write(TOD + 0x110, 1)
+        self.model.x_t = self.lead / 1e3
+
+    # EPOCHS
+    def pulse_cycle(self, index):
+        return self.gnss.stamp.clock.first_edge_at_or_after(self.gnss.receiver.grid_time(index))
+
+    async def run(self, count, missing=()):
+        """count epochs from the current one. Pulses of the epoch numbers in
+        `missing` are not sent."""
+        bench, gnss = self.bench, self.gnss
+        for _ in range(count):
+            index = self.first + len(self.records)
+            pulse = index not in missing
+            noise_ps = 0.0
+            if pulse:
+                await bench.cycles.fall(max(bench.cycles.now() + 1, self.pulse_cycle(index) - 1300))
+                gnss.pulse(index)
+                noise_ps = self._noise(index)
+                await gnss.write_correction(index, bench.cycles.now() + 1)
+            expected = self.model.epoch(noise_ps / 1e3, pulse)
+            await bench.cycles.fall(self.pulse_cycle(index) + 3400)
+            seen = await self._observe()
+            self.records.append((index, seen, expected))
+            if seen["mode"] != expected["mode"]:
+                self.failures.append(f"epoch {index}: GNSS mode {seen['mode']}, "
+                                     f"model {expected['mode']}")
+
+    def _noise(self, index):
+        # The board's receiver draws one value per pulse, in the order of
+        # the pulses sent, and so does this copy.
+        time_ps, correction = self.receiver.pulse(index)
+        return time_ps + correction / 65.536 - self.receiver.grid_time(index)
+
+    async def _observe(self):
+        bench = self.bench
+        status = await bench.read(GREF + 0x004)
+        residual = signed(await bench.host.read64(GREF + 0x058), 64)
+        e_t = signed(await bench.host.read64(PM + 0x028), 64)
+        return {"mode": status & 3, "valid": bool(status >> 2 & 1), "residual": residual,
+                "e_t": e_t, "steps": await bench.read(SRV + 0x44),
+                "slews": await bench.read(SRV + 0x48)}
+
+    # OUTPUT PULSES
+    def pulse_errors(self):
+        """Time error of each output pulse against true UTC, in ps, by the
+        epoch of its UTC grid time."""
+        errors = {}
+        receiver = self.gnss.receiver
+        for _, _, leave_ps in self.pulses.pulses[0]:
+            index = int(np.floor((leave_ps - receiver.grid_time(0)) / INTERVAL_PS + 0.5))
+            errors[index] = leave_ps - receiver.grid_time(index)
+        return errors
+
+    def measured(self):
+        """e_T of the design and of the model (ps) by epoch."""
+        return [(index, round(seen["e_t"] / 65.536, 2), round(record["error"] / 65.536, 2))
+                for index, seen, record in self.records]
+
+    def compare_pulses(self, first_epoch, tolerance_ps):
+        # A ToD ahead of UTC reaches each target early, so the pulse error
+        # against true time is the negative of the model's x_T.
+        expected = {index: -record["x_t"] * 1e3 for index, _, record in self.records}
+        compared = []
+        for index, error in sorted(self.pulse_errors().items()):
+            if index < first_epoch or index not in expected:
+                continue
+            compared.append((index, error, expected[index]))
+            if abs(error - expected[index]) > tolerance_ps:
+                self.failures.append(f"output pulse of epoch {index}: {error:.2f} ps against "
+                                     f"UTC, model {expected[index]:.2f} ps")
+        return compared
+
+    async def irq_status(self):
+        return await self.bench.read(CSR + 0x010)
+
+
+def locked_epoch(records):
+    for index, seen, _ in records:
+        if seen["mode"] == TRACKING:
+            return index
+    return None
