@@ -114,6 +114,9 @@ module skd_csr #(
       .m_reg_err     (m_reg_err)
   );
 
+  // Protection attributes carry no meaning for these registers.
+  wire [              5:0] unused_prot = {s_axil_awprot, s_axil_arprot};
+
   // STREAM
   reg                      stream_enable_reg;
   wire                     drop_clear = local_write & (local_addr == REG_STREAM_DROPS);

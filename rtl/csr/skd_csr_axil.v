@@ -264,20 +264,22 @@ module skd_csr_axil #(
 
   // The unit request pulse is formed from the registered one-hot select, so a
   // window sees exactly one cycle of request per access.
-  assign m_reg_req = req_reg;
+  assign m_reg_req   = req_reg;
   assign m_reg_write = op_write_reg;
-  assign m_reg_addr = {op_addr_reg[`SKD_REG_ADDR_W-1:2], 2'b00};
+  assign m_reg_addr  = {op_addr_reg[`SKD_REG_ADDR_W-1:2], 2'b00};
   assign m_reg_wdata = op_wdata_reg;
 
   assign local_write = (state_reg == ST_LOCAL) & op_local & op_write_reg & ~partial_write;
-  assign local_read = (state_reg == ST_LOCAL) & op_local & ~op_write_reg;
-  assign local_addr = {op_addr_reg[`SKD_REG_ADDR_W-1:2], 2'b00};
+  assign local_read  = (state_reg == ST_LOCAL) & op_local & ~op_write_reg;
+  assign local_addr  = {op_addr_reg[`SKD_REG_ADDR_W-1:2], 2'b00};
   assign local_wdata = op_wdata_reg;
 
+  wire [1:0] unused_byte_offset = op_addr_reg[1:0];
+
   assign s_axil_bvalid = b_valid_reg;
-  assign s_axil_bresp = b_resp_reg;
+  assign s_axil_bresp  = b_resp_reg;
   assign s_axil_rvalid = r_valid_reg;
-  assign s_axil_rresp = r_resp_reg;
-  assign s_axil_rdata = r_data_reg;
+  assign s_axil_rresp  = r_resp_reg;
+  assign s_axil_rdata  = r_data_reg;
 
 endmodule

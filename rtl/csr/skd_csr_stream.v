@@ -149,6 +149,9 @@ module skd_csr_stream #(
       .level  (out_level)
   );
 
+  // The read is issued only with room in the output stage, so it never refuses.
+  wire unused_out_ready = out_s_ready;
+
   assign m_axis_tlast = 1'b1;
   assign stream_loss  = drop;
   assign drop_count   = drop_count_reg;
