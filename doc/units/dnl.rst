@@ -157,18 +157,64 @@ over 4,000 events.
 Formal checks
 -------------
 
-``make formal`` runs two proofs on the unit at 2 channels and 4 codes.
+``make formal`` runs the proofs below on the unit at 2 channels and 4 codes
+with K free from 16 to 20. In the builder proofs the bins come from a
+histogram port that returns any count two cycles after the issue.
 
 - Table swap (formal/dnl/dnl_swap.sby, unbounded). Every table record
   carries the entry of the one bank that was sampled for it.
-- Written tables (formal/dnl/dnl_mono.sby, bounded to 24 cycles from reset,
-  K free from 16 to 20). The bins come from a histogram port that returns
-  any count. Every entry
-  the builder writes lies in [0, P_f], tables are written only by build
-  sweeps, and a build that passes its check has written every code once and
-  in order. The cover task shows a passing build at cycle 18, so the bound
-  holds at least one whole build. The monotonic task asserts that each entry
-  is at least the one before it unless the bin sum wrapped, and that a
-  build that passes its check wrote a monotonic table. It compares two
-  products of the period with the bin sums, which the solver has not
-  decided within the task's limit of 20 minutes, so this task fails.
+- Written tables (formal/dnl/dnl_mono.sby, task ``range``, bounded to 24
+  cycles from reset). Every entry the builder writes lies in [0, P_f],
+  tables are written only by build sweeps, and a build that passes its
+  check has written every code once and in order. The ``cover`` task shows
+  a passing build at cycle 18, so the bound holds at least one whole build.
+
+A single property that compared the written entries of a build directly was
+not decided by the solver within 20 minutes, because it had to compare two
+products of the bin sums by P_f across cycles. We prove monotonicity as a
+chain of smaller lemmas instead. The builder forms x = 2 S_c + h_c at its
+multiplier input (M1) and, four stages later (M5), the split product
+
+  2x + x_hi P_lo + floor(x_lo P_lo / 2^16)
+
+with P_lo = P_f - 2^17 and x_hi, x_lo the bits of x above and below bit 16.
+
+=========================================  ==============  ==============================================
+Task                                       Bound           Claim
+=========================================  ==============  ==============================================
+dnl_mono ``order``                         24 cycles       the inputs x of a build at M1 never decrease,
+                                                           unless the bin sum wrapped
+dnl_mono ``multiply``                      unbounded       each product at M5 equals the split product of
+                                                           the x that M1 took four cycles before
+dnl_scale ``fraction``                     unbounded       floor(r P_lo / 2^16) never decreases with r
+                                                           and stays below P_lo
+dnl_scale ``scale_same``, ``scale_carry``  unbounded       the split product never decreases with x, for
+                                                           equal and for different x_hi, given only the
+                                                           two facts of ``fraction``
+dnl_mono ``written``                       24 cycles       every entry written is at least the one before
+                                                           it unless the bin sum wrapped, and a build that
+                                                           passes its check wrote a monotonic table
+dnl_scale ``exact_halves``, ``exact_sum``  unbounded       the split product equals
+                                                           floor(x (2^17 + P_lo) / 2^16), which is
+                                                           floor(x P_f / 2^16)
+=========================================  ==============  ==============================================
+
+The ``multiply`` task is a k-induction proof, and the ``dnl_scale`` tasks
+have no state, so they hold for every input.
+
+In ``written`` the M5 product register is cut to a free value, so the task
+holds no multiply. It is assumed only to keep the order of the M1 inputs
+(a later product of the build is at least an earlier one when its input
+is), which ``multiply``, ``fraction`` and the two ``scale`` tasks together
+prove for the real multiplier. The solver derives the order of the M1
+inputs again from the sums in this task, and ``order`` states it on its own.
+The shift by K + 1, the clamp and the write queue are checked as they are.
+``written`` asserts the same two properties as the single property it
+replaces, at the same bound, so that property is no longer run.
+
+Note that ``exact_halves`` and ``exact_sum`` are not needed for the order.
+They show that the multiplier is exact for every 24-bit input. The solver did
+not decide the product against one 24-bit multiply by P_f within three
+minutes, so the lemmas stop at x (2^17 + P_lo), which is the same number.
+The exactness of the shift and the clamp is not proved formally. It is
+checked against the reference model by ``make unit-dnl``.

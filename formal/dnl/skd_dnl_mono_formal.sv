@@ -18,6 +18,7 @@ module skd_dnl_mono_formal #(
   localparam int TABLE_ADDR_W = 1 + CODE_W;
   localparam int CODES = 1 << CODE_W;
   localparam logic [17:0] PERIOD_FINE = 18'd136533;
+  localparam logic [12:0] P_LO = 13'd5461;  // P_f - 2^17
 
   logic                    sweep_start;
   logic                    sweep_end;
@@ -135,10 +136,84 @@ module skd_dnl_mono_formal #(
 `endif
   end
 
+  // MULTIPLIER INPUT AT M5
+  // The input that M1 took four cycles earlier, and its product in the
+  // split form of the builder, 2x + x_hi P_lo + floor(x_lo P_lo / 2^16).
+  logic [23:0] m4_x;
+  logic [23:0] m5_x;
+
+  always_ff @(posedge clk) begin
+    m4_x <= u_build.m3_x_reg;
+    m5_x <= m4_x;
+  end
+
+  wire [20:0] high_product = m5_x[23:16] * P_LO;
+  wire [28:0] low_product = m5_x[15:0] * P_LO;
+  wire [26:0] split_product = {2'b00, m5_x, 1'b0} + {6'd0, high_product} +
+      {14'd0, low_product[28:16]};
+
   // PROPERTIES
-  // The range properties and the monotonic ones are proved as separate
-  // tasks, because the second pair needs far more solver time.
-`ifndef MONOTONIC
+  // Each define selects one link of the monotonicity proof. The default
+  // build checks range and write order.
+`ifdef ORDER
+  // MULTIPLIER INPUT ORDER
+  logic              x_seen;
+  logic [      23:0] last_x;
+
+  always_ff @(posedge clk) begin
+    if (rst || sweep_start) begin
+      x_seen <= 1'b0;
+    end else if (u_build.m1_valid_reg) begin
+      x_seen <= 1'b1;
+      last_x <= u_build.m1_x_reg;
+    end
+  end
+
+  a_input_monotonic :
+  assert property (@(posedge clk)
+      rst || !u_build.m1_valid_reg || !x_seen || u_build.m1_x_reg >= last_x ||
+      u_build.overflow_reg);
+
+`elsif MULTIPLY
+  // PRODUCT AGAINST ITS INPUT
+  a_product_split :
+  assert property (@(posedge clk)
+      rst || !u_build.m5_valid_reg || u_build.m5_product_reg == split_product);
+
+`elsif WRITTEN
+  // ORDERED PRODUCTS
+  // m5_product_reg is cut to a free value. The product lemmas allow any
+  // value that keeps the order of the inputs.
+  logic              product_seen;
+  logic [      23:0] last_product_x;
+  logic [      26:0] last_product;
+
+  always_ff @(posedge clk) begin
+    if (rst || sweep_start) begin
+      product_seen <= 1'b0;
+    end else if (u_build.m5_valid_reg) begin
+      product_seen   <= 1'b1;
+      last_product_x <= m5_x;
+      last_product   <= u_build.m5_product_reg;
+    end
+  end
+
+  always_comb begin
+    if (product_seen && u_build.m5_valid_reg && m5_x >= last_product_x) begin
+      assume (u_build.m5_product_reg >= last_product);
+    end
+  end
+
+  // A sum of bins past 2^22 wraps and can only come from corrupt bins, and
+  // such a table fails its check.
+  a_monotonic_unless_overflow :
+  assert property (@(posedge clk)
+      rst || !table_write || !write_seen || table_wdata >= last_wdata || u_build.overflow_reg);
+
+  a_passed_table_monotonic :
+  assert property (@(posedge clk) rst || !(sweep_end && sweep_ok) || !decreased);
+
+`else
   a_entry_in_period :
   assert property (@(posedge clk) rst || !table_valid || table_wdata <= PERIOD_FINE);
 
@@ -151,16 +226,6 @@ module skd_dnl_mono_formal #(
 
   c_build_passes :
   cover property (@(posedge clk) !rst && sweep_end && sweep_ok);
-
-`else
-  // A sum of bins past 2^22 wraps and can only come from corrupt bins, and
-  // such a table fails its check.
-  a_monotonic_unless_overflow :
-  assert property (@(posedge clk)
-      rst || !table_write || !write_seen || table_wdata >= last_wdata || u_build.overflow_reg);
-
-  a_passed_table_monotonic :
-  assert property (@(posedge clk) rst || !(sweep_end && sweep_ok) || !decreased);
 
 `endif
 
