@@ -120,7 +120,7 @@ whole seconds S, whole intervals Q and a remainder R below I (ns and
 A request is refused with ``step_refused`` when S is negative (the seconds
 field is signed), Q is not below E, R is not below I, or the loop's seconds are
 not zero. A valid request applies at the first tick C at or after cycle
-a + 35, where a is the cycle of its acknowledge or of ``loop_step_valid``. A
+a + 37, where a is the cycle of its acknowledge or of ``loop_step_valid``. A
 later request of either source restarts that wait for both. A tick that
 changes the interval applies no step. When the host's and the loop's step are
 both pending at the tick, the host's applies and the loop's is refused with
@@ -233,7 +233,7 @@ event                                               cycle
 rate, bound, slew taken at tick C (sampled)         C - 6
 new rate, bound, slew act on INC(n)                 n >= C + 31
 step applied at tick C visible in ``tod_time``      C + 7
-step request to first possible tick                 a + 35
+step request to first possible tick                 a + 37
 interval request pending for ticks from             a + 8
 pulse output first examined after enable            a + 12
 =================================================== ================

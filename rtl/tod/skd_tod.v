@@ -128,6 +128,7 @@ module skd_tod #(
   reg slew_error_reg;
   reg slew_start_reg;
   reg [31:0] slew_start_count_reg;
+  reg [31:0] slew_start_less_reg;
   reg slew_start_negative_reg;
   reg [43:0] slew_rem_reg;
   reg slew_negative_reg;
@@ -298,6 +299,7 @@ module skd_tod #(
       slew_error_reg          <= 1'b0;
       slew_start_reg          <= 1'b0;
       slew_start_count_reg    <= 32'd0;
+      slew_start_less_reg     <= 32'd0;
       slew_start_negative_reg <= 1'b0;
       slew_rem_reg            <= 44'd0;
       slew_negative_reg       <= 1'b0;
@@ -340,13 +342,16 @@ module skd_tod #(
         bound_active_reg   <= next_bound;
       end
       if (start_slew) begin
-        slew_start_reg <= 1'b1;
-        slew_start_count_reg <= start_host_slew ? host_slew_count_reg : loop_slew_count_reg;
-        slew_start_negative_reg <= start_host_slew ? host_slew_negative_reg : loop_slew_negative_reg;
-        slew_rem_reg <= start_host_slew ? host_slew_rem_reg : loop_slew_rem_reg;
-        slew_negative_reg <= start_host_slew ? host_slew_negative_reg : loop_slew_negative_reg;
+        slew_start_reg          <= 1'b1;
+        slew_start_count_reg    <= start_host_slew ? host_slew_count_reg : loop_slew_count_reg;
+        slew_start_negative_reg <= start_negative;
+        slew_rem_reg            <= start_rem;
+        slew_negative_reg       <= start_negative;
       end else if (inc_commit) begin
         slew_start_reg <= 1'b0;
+      end
+      if (slew_start_reg) begin
+        slew_start_less_reg <= slew_start_count_reg - 32'd1;
       end
 
       // SLEW REQUESTS
@@ -402,6 +407,7 @@ module skd_tod #(
       .slew_start       (slew_start_reg),
       .slew_negative    (slew_start_negative_reg),
       .slew_count       (slew_start_count_reg),
+      .slew_count_less  (slew_start_less_reg),
       .offset_switch    (offset_switch),
       .grid_offset_sec  (grid_offset_sec),
       .grid_offset_ns   (grid_offset_ns),

@@ -12,6 +12,7 @@ module skd_tod_counter (
     input wire        slew_start,
     input wire        slew_negative,
     input wire [31:0] slew_count,
+    input wire [31:0] slew_count_less,
 
     // STEP OFFSETS
     input wire        offset_switch,
@@ -141,32 +142,46 @@ module skd_tod_counter (
   reg [3:0] stepped_reg;
 
   // INCREMENT SELECT
+  // A starting slew brings its count less one, formed at the tick, so that
+  // the countdown never decrements a value selected in the same cycle.
+  wire start_now = inc_commit & slew_start;
+  wire start_empty = (slew_count == 32'd0);
+  wire start_last = (slew_count == 32'd1);
+  wire count_last = (slew_count_reg == 32'd1);
+  wire [31:0] count_less = slew_count_reg - 32'd1;
+
   always @(*) begin
     slew_phase_next    = slew_phase_reg;
     slew_count_next    = slew_count_reg;
     slew_negative_next = slew_negative_reg;
-    if (inc_commit && slew_start) begin
-      slew_phase_next    = (slew_count != 32'd0) ? SLEW_BOUND : SLEW_REM;
-      slew_count_next    = slew_count;
+    inc_next           = inc_base;
+    if (start_now) begin
       slew_negative_next = slew_negative;
-    end
-
-    case (slew_phase_next)
-      SLEW_BOUND: inc_next = slew_negative_next ? inc_minus : inc_plus;
-      SLEW_REM:   inc_next = inc_rem;
-      default:    inc_next = inc_base;
-    endcase
-
-    case (slew_phase_next)
-      SLEW_BOUND: begin
-        if (slew_count_next == 32'd1) begin
-          slew_phase_next = SLEW_REM;
-        end
-        slew_count_next = slew_count_next - 32'd1;
+      slew_count_next    = slew_count_less;
+      if (start_empty) begin
+        inc_next        = inc_rem;
+        slew_phase_next = SLEW_IDLE;
+      end else begin
+        inc_next        = slew_negative ? inc_minus : inc_plus;
+        slew_phase_next = start_last ? SLEW_REM : SLEW_BOUND;
       end
-      SLEW_REM: slew_phase_next = SLEW_IDLE;
-      default:  slew_phase_next = SLEW_IDLE;
-    endcase
+    end else begin
+      case (slew_phase_reg)
+        SLEW_BOUND: begin
+          inc_next        = slew_negative_reg ? inc_minus : inc_plus;
+          slew_phase_next = count_last ? SLEW_REM : SLEW_BOUND;
+          slew_count_next = count_less;
+        end
+        SLEW_REM: begin
+          inc_next        = inc_rem;
+          slew_phase_next = SLEW_IDLE;
+        end
+        default: begin
+          inc_next        = inc_base;
+          slew_phase_next = SLEW_IDLE;
+        end
+      endcase
+    end
   end
 
   // SEGMENT 0: MOD-12 DIGIT AND FRACTION BITS 23:0

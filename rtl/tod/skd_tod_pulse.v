@@ -102,15 +102,22 @@ module skd_tod_pulse (
   reg [15:0] target_frac_reg;
   reg generation_reg;
 
-  // NEXT TARGET, THREE STAGES
-  reg [29:0] plus1_ns_reg;
-  reg plus1_wrap_reg;
+  // NEXT TARGET, FOUR STAGES
+  reg [14:0] plus1_plain_reg;
+  reg plus1_plain_carry_reg;
+  reg [14:0] plus1_wrapped_reg;
+  reg plus1_wrapped_carry_reg;
+  reg [14:0] plus1_high_reg;
   reg [47:0] plus1_sec_reg;
   reg [47:0] plus1_m1_reg;
   reg [29:0] plus2_ns_reg;
-  reg [24:0] plus2_lo_reg;
-  reg [23:0] plus2_hi_reg;
+  reg plus2_wrap_reg;
+  reg [47:0] plus2_sec_reg;
   reg [47:0] plus2_m1_reg;
+  reg [29:0] plus3_ns_reg;
+  reg [24:0] plus3_lo_reg;
+  reg [23:0] plus3_hi_reg;
+  reg [47:0] plus3_m1_reg;
   reg [29:0] plus_ns_reg;
   reg [47:0] plus_sec_reg;
   reg [47:0] plus_m1_reg;
@@ -171,10 +178,16 @@ module skd_tod_pulse (
   wire [24:0] start_lo = {1'b0, start_m1_lo_reg[23:0]} + 25'd1;
 
   // NEXT TARGET
-  wire plus_wrap = (target_ns_reg >= period_gap_reg);
-  wire [29:0] plus_plain = target_ns_reg + period_reg;
-  wire [29:0] plus_wrapped = target_ns_reg - period_gap_reg;
-  wire [24:0] plus_lo = {1'b0, plus1_sec_reg[23:0]} + {24'd0, plus1_wrap_reg};
+  // The next nanosecond value is the target plus the period, or that less
+  // 10^9 when the target is at or past 10^9 - period. Both are formed in
+  // 15-bit halves, and the carry out of the second difference is the wrap.
+  wire [15:0] plus_plain_lo = {1'b0, target_ns_reg[14:0]} + {1'b0, period_reg[14:0]};
+  wire [15:0] plus_wrapped_lo = {1'b0, target_ns_reg[14:0]} + {1'b0, ~period_gap_reg[14:0]} + 16'd1;
+  wire [14:0] plus_plain_hi = plus1_high_reg + period_reg[29:15] + {14'd0, plus1_plain_carry_reg};
+  wire [15:0] plus_wrapped_hi = {1'b0, plus1_high_reg} + {1'b0, ~period_gap_reg[29:15]} +
+      {15'd0, plus1_wrapped_carry_reg};
+  wire plus_wrap = plus_wrapped_hi[15];
+  wire [24:0] plus_lo = {1'b0, plus2_sec_reg[23:0]} + {24'd0, plus2_wrap_reg};
 
   // COMPARE
   wire [31:0] ns_diff_wrapped = {ns_diff_reg[30], ns_diff_reg} + NS_PER_SEC;
@@ -211,78 +224,85 @@ module skd_tod_pulse (
 
   always @(posedge clk) begin
     if (rst) begin
-      period_reg          <= RESET_PERIOD;
-      period_gap_reg      <= 30'd0;
-      phase_ns_reg        <= 30'd0;
-      phase_frac_reg      <= 16'd0;
-      width_reg           <= 16'd1;
-      enable_reg          <= 1'b0;
-      skip_count_reg      <= 32'd0;
-      error_reg           <= 1'b0;
-      start_reg           <= 3'd0;
-      start_sec_reg       <= 48'd0;
-      start_diff_reg      <= 31'd0;
-      start_ns_reg        <= 30'd0;
-      start_m1_lo_reg     <= 25'd0;
-      start_m1_hi_reg     <= 24'd0;
-      start_lo_reg        <= 25'd0;
-      target_sec_reg      <= 48'd0;
-      target_m1_reg       <= 48'd0;
-      target_ns_reg       <= 30'd0;
-      target_frac_reg     <= 16'd0;
-      generation_reg      <= 1'b0;
-      plus1_ns_reg        <= 30'd0;
-      plus1_wrap_reg      <= 1'b0;
-      plus1_sec_reg       <= 48'd0;
-      plus1_m1_reg        <= 48'd0;
-      plus2_ns_reg        <= 30'd0;
-      plus2_lo_reg        <= 25'd0;
-      plus2_hi_reg        <= 24'd0;
-      plus2_m1_reg        <= 48'd0;
-      plus_ns_reg         <= 30'd0;
-      plus_sec_reg        <= 48'd0;
-      plus_m1_reg         <= 48'd0;
-      hi_eq0_reg          <= 1'b0;
-      lo_eq0_reg          <= 1'b0;
-      hi_eq1_reg          <= 1'b0;
-      lo_eq1_reg          <= 1'b0;
-      hi_lt_reg           <= 1'b0;
-      lo_lt_reg           <= 1'b0;
-      ns_diff_reg         <= 31'd0;
-      frac_diff_reg       <= 17'd0;
-      generation_pipe_reg <= 5'd0;
-      stepped_pipe_reg    <= 4'd0;
-      eq_s10_reg          <= 1'b0;
-      lt_s10_reg          <= 1'b0;
-      ns_diff_s10_reg     <= 32'd0;
-      frac_diff_s10_reg   <= 17'd0;
-      eq_s11_reg          <= 1'b0;
-      lt_s11_reg          <= 1'b0;
-      ns_low_s11_reg      <= 1'b0;
-      ns_high_s11_reg     <= 1'b0;
-      small_s11_reg       <= 20'd0;
-      passed_s12_reg      <= 1'b0;
-      big_s12_reg         <= 1'b0;
-      scaled_s12_reg      <= 27'd0;
-      passed_s13_reg      <= 1'b0;
-      pp0_reg             <= 16'd0;
-      pp1_reg             <= 26'd0;
-      pp2_reg             <= 27'd0;
-      pp3_reg             <= 21'd0;
-      big_s13_reg         <= 1'b0;
-      pp0_s14_reg         <= 16'd0;
-      mid_s14_reg         <= 28'd0;
-      pp3_s14_reg         <= 21'd0;
-      big_s14_reg         <= 1'b0;
-      issue_s14_reg       <= 1'b0;
-      low_s15_reg         <= 1'b0;
-      high_s15_reg        <= 22'd0;
-      big_s15_reg         <= 1'b0;
-      issue_s15_reg       <= 1'b0;
-      pulse_reg           <= 1'b0;
-      fine_reg            <= 8'd0;
-      width_count_reg     <= 16'd0;
-      skipped_reg         <= 1'b0;
+      period_reg              <= RESET_PERIOD;
+      period_gap_reg          <= 30'd0;
+      phase_ns_reg            <= 30'd0;
+      phase_frac_reg          <= 16'd0;
+      width_reg               <= 16'd1;
+      enable_reg              <= 1'b0;
+      skip_count_reg          <= 32'd0;
+      error_reg               <= 1'b0;
+      start_reg               <= 3'd0;
+      start_sec_reg           <= 48'd0;
+      start_diff_reg          <= 31'd0;
+      start_ns_reg            <= 30'd0;
+      start_m1_lo_reg         <= 25'd0;
+      start_m1_hi_reg         <= 24'd0;
+      start_lo_reg            <= 25'd0;
+      target_sec_reg          <= 48'd0;
+      target_m1_reg           <= 48'd0;
+      target_ns_reg           <= 30'd0;
+      target_frac_reg         <= 16'd0;
+      generation_reg          <= 1'b0;
+      plus1_plain_reg         <= 15'd0;
+      plus1_plain_carry_reg   <= 1'b0;
+      plus1_wrapped_reg       <= 15'd0;
+      plus1_wrapped_carry_reg <= 1'b0;
+      plus1_high_reg          <= 15'd0;
+      plus1_sec_reg           <= 48'd0;
+      plus1_m1_reg            <= 48'd0;
+      plus2_ns_reg            <= 30'd0;
+      plus2_wrap_reg          <= 1'b0;
+      plus2_sec_reg           <= 48'd0;
+      plus2_m1_reg            <= 48'd0;
+      plus3_ns_reg            <= 30'd0;
+      plus3_lo_reg            <= 25'd0;
+      plus3_hi_reg            <= 24'd0;
+      plus3_m1_reg            <= 48'd0;
+      plus_ns_reg             <= 30'd0;
+      plus_sec_reg            <= 48'd0;
+      plus_m1_reg             <= 48'd0;
+      hi_eq0_reg              <= 1'b0;
+      lo_eq0_reg              <= 1'b0;
+      hi_eq1_reg              <= 1'b0;
+      lo_eq1_reg              <= 1'b0;
+      hi_lt_reg               <= 1'b0;
+      lo_lt_reg               <= 1'b0;
+      ns_diff_reg             <= 31'd0;
+      frac_diff_reg           <= 17'd0;
+      generation_pipe_reg     <= 5'd0;
+      stepped_pipe_reg        <= 4'd0;
+      eq_s10_reg              <= 1'b0;
+      lt_s10_reg              <= 1'b0;
+      ns_diff_s10_reg         <= 32'd0;
+      frac_diff_s10_reg       <= 17'd0;
+      eq_s11_reg              <= 1'b0;
+      lt_s11_reg              <= 1'b0;
+      ns_low_s11_reg          <= 1'b0;
+      ns_high_s11_reg         <= 1'b0;
+      small_s11_reg           <= 20'd0;
+      passed_s12_reg          <= 1'b0;
+      big_s12_reg             <= 1'b0;
+      scaled_s12_reg          <= 27'd0;
+      passed_s13_reg          <= 1'b0;
+      pp0_reg                 <= 16'd0;
+      pp1_reg                 <= 26'd0;
+      pp2_reg                 <= 27'd0;
+      pp3_reg                 <= 21'd0;
+      big_s13_reg             <= 1'b0;
+      pp0_s14_reg             <= 16'd0;
+      mid_s14_reg             <= 28'd0;
+      pp3_s14_reg             <= 21'd0;
+      big_s14_reg             <= 1'b0;
+      issue_s14_reg           <= 1'b0;
+      low_s15_reg             <= 1'b0;
+      high_s15_reg            <= 22'd0;
+      big_s15_reg             <= 1'b0;
+      issue_s15_reg           <= 1'b0;
+      pulse_reg               <= 1'b0;
+      fine_reg                <= 8'd0;
+      width_count_reg         <= 16'd0;
+      skipped_reg             <= 1'b0;
     end else begin
       // CONFIGURATION
       error_reg <= (period_write & ~period_ok) | (phase_ns_write & ~phase_ok) |
@@ -338,64 +358,72 @@ module skd_tod_pulse (
       end
 
       // NEXT TARGET
-      plus1_ns_reg        <= plus_wrap ? plus_wrapped : plus_plain;
-      plus1_wrap_reg      <= plus_wrap;
-      plus1_sec_reg       <= target_sec_reg;
-      plus1_m1_reg        <= target_m1_reg;
-      plus2_ns_reg        <= plus1_ns_reg;
-      plus2_lo_reg        <= plus_lo;
-      plus2_hi_reg        <= plus1_sec_reg[47:24];
-      plus2_m1_reg        <= plus1_wrap_reg ? plus1_sec_reg : plus1_m1_reg;
-      plus_ns_reg         <= plus2_ns_reg;
-      plus_sec_reg        <= {plus2_hi_reg + {23'd0, plus2_lo_reg[24]}, plus2_lo_reg[23:0]};
-      plus_m1_reg         <= plus2_m1_reg;
+      plus1_plain_reg <= plus_plain_lo[14:0];
+      plus1_plain_carry_reg <= plus_plain_lo[15];
+      plus1_wrapped_reg <= plus_wrapped_lo[14:0];
+      plus1_wrapped_carry_reg <= plus_wrapped_lo[15];
+      plus1_high_reg <= target_ns_reg[29:15];
+      plus1_sec_reg <= target_sec_reg;
+      plus1_m1_reg <= target_m1_reg;
+      plus2_ns_reg            <= plus_wrap ? {plus_wrapped_hi[14:0], plus1_wrapped_reg} :
+          {plus_plain_hi, plus1_plain_reg};
+      plus2_wrap_reg <= plus_wrap;
+      plus2_sec_reg <= plus1_sec_reg;
+      plus2_m1_reg <= plus1_m1_reg;
+      plus3_ns_reg <= plus2_ns_reg;
+      plus3_lo_reg <= plus_lo;
+      plus3_hi_reg <= plus2_sec_reg[47:24];
+      plus3_m1_reg <= plus2_wrap_reg ? plus2_sec_reg : plus2_m1_reg;
+      plus_ns_reg <= plus3_ns_reg;
+      plus_sec_reg <= {plus3_hi_reg + {23'd0, plus3_lo_reg[24]}, plus3_lo_reg[23:0]};
+      plus_m1_reg <= plus3_m1_reg;
 
       // COMPARE
-      hi_eq0_reg          <= target_sec_reg[47:24] == time_sec[47:24];
-      lo_eq0_reg          <= target_sec_reg[23:0] == time_sec[23:0];
-      hi_eq1_reg          <= target_m1_reg[47:24] == time_sec[47:24];
-      lo_eq1_reg          <= target_m1_reg[23:0] == time_sec[23:0];
-      hi_lt_reg           <= target_sec_reg[47:24] < time_sec[47:24];
-      lo_lt_reg           <= target_sec_reg[23:0] < time_sec[23:0];
-      ns_diff_reg         <= {1'b0, target_ns_reg} - {1'b0, time_ns};
-      frac_diff_reg       <= {1'b0, target_frac_reg} - {1'b0, time_frac};
+      hi_eq0_reg <= target_sec_reg[47:24] == time_sec[47:24];
+      lo_eq0_reg <= target_sec_reg[23:0] == time_sec[23:0];
+      hi_eq1_reg <= target_m1_reg[47:24] == time_sec[47:24];
+      lo_eq1_reg <= target_m1_reg[23:0] == time_sec[23:0];
+      hi_lt_reg <= target_sec_reg[47:24] < time_sec[47:24];
+      lo_lt_reg <= target_sec_reg[23:0] < time_sec[23:0];
+      ns_diff_reg <= {1'b0, target_ns_reg} - {1'b0, time_ns};
+      frac_diff_reg <= {1'b0, target_frac_reg} - {1'b0, time_frac};
       generation_pipe_reg <= {generation_pipe_reg[3:0], generation_reg};
-      stepped_pipe_reg    <= {stepped_pipe_reg[2:0], stepped};
+      stepped_pipe_reg <= {stepped_pipe_reg[2:0], stepped};
 
-      eq_s10_reg          <= (hi_eq0_reg & lo_eq0_reg) | (hi_eq1_reg & lo_eq1_reg);
-      lt_s10_reg          <= hi_lt_reg | (hi_eq0_reg & lo_lt_reg);
-      ns_diff_s10_reg     <= ns_diff_sel;
-      frac_diff_s10_reg   <= frac_diff_reg;
+      eq_s10_reg <= (hi_eq0_reg & lo_eq0_reg) | (hi_eq1_reg & lo_eq1_reg);
+      lt_s10_reg <= hi_lt_reg | (hi_eq0_reg & lo_lt_reg);
+      ns_diff_s10_reg <= ns_diff_sel;
+      frac_diff_s10_reg <= frac_diff_reg;
 
-      eq_s11_reg          <= eq_s10_reg;
-      lt_s11_reg          <= lt_s10_reg;
-      ns_low_s11_reg      <= ns_low;
-      ns_high_s11_reg     <= ns_high;
-      small_s11_reg       <= small_sum;
+      eq_s11_reg <= eq_s10_reg;
+      lt_s11_reg <= lt_s10_reg;
+      ns_low_s11_reg <= ns_low;
+      ns_high_s11_reg <= ns_high;
+      small_s11_reg <= small_sum;
 
-      passed_s12_reg      <= passed_now;
-      big_s12_reg         <= big_now;
-      scaled_s12_reg      <= scaled_now[26:0];
+      passed_s12_reg <= passed_now;
+      big_s12_reg <= big_now;
+      scaled_s12_reg <= scaled_now[26:0];
 
-      passed_s13_reg      <= passed_s12_reg;
+      passed_s13_reg <= passed_s12_reg;
 
       // CODE
-      pp0_reg             <= pp0_full[31:16];
-      pp1_reg             <= scaled_s12_reg[15:0] * CODE_K[25:16];
-      pp2_reg             <= scaled_s12_reg[26:16] * CODE_K[15:0];
-      pp3_reg             <= scaled_s12_reg[26:16] * CODE_K[25:16];
-      big_s13_reg         <= big_s12_reg;
+      pp0_reg <= pp0_full[31:16];
+      pp1_reg <= scaled_s12_reg[15:0] * CODE_K[25:16];
+      pp2_reg <= scaled_s12_reg[26:16] * CODE_K[15:0];
+      pp3_reg <= scaled_s12_reg[26:16] * CODE_K[25:16];
+      big_s13_reg <= big_s12_reg;
 
-      pp0_s14_reg         <= pp0_reg;
-      mid_s14_reg         <= {2'b0, pp1_reg} + {1'b0, pp2_reg};
-      pp3_s14_reg         <= pp3_reg;
-      big_s14_reg         <= big_s13_reg;
-      issue_s14_reg       <= issue_now;
+      pp0_s14_reg <= pp0_reg;
+      mid_s14_reg <= {2'b0, pp1_reg} + {1'b0, pp2_reg};
+      pp3_s14_reg <= pp3_reg;
+      big_s14_reg <= big_s13_reg;
+      issue_s14_reg <= issue_now;
 
-      low_s15_reg         <= low_sum[16];
-      high_s15_reg        <= {1'b0, pp3_s14_reg} + {10'd0, mid_s14_reg[27:16]};
-      big_s15_reg         <= big_s14_reg;
-      issue_s15_reg       <= issue_s14_reg;
+      low_s15_reg <= low_sum[16];
+      high_s15_reg <= {1'b0, pp3_s14_reg} + {10'd0, mid_s14_reg[27:16]};
+      big_s15_reg <= big_s14_reg;
+      issue_s15_reg <= issue_s14_reg;
 
       // OUTPUT
       if (issue_s15_reg) begin

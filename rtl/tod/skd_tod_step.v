@@ -113,14 +113,21 @@ module skd_tod_step (
   wire [29:0] qi_step = {prep_qi_reg[28:0], 1'b0} + (prep_q_reg[Q_W-1] ? active_ns : 30'd0);
 
   // SHARED ADDER
-  // Three sums go through one pipelined time adder: the grid offset plus the
-  // remainder, the shift offset plus the whole part, and then their total.
+  // Three sums go through one pipelined time adder with registered operands:
+  // the grid offset plus the remainder, the shift offset plus the whole part,
+  // and then their total.
   reg [47:0] add_a_sec;
   reg [29:0] add_a_ns;
   reg [15:0] add_a_frac;
   reg [47:0] add_b_sec;
   reg [29:0] add_b_ns;
   reg [15:0] add_b_frac;
+  reg [47:0] add_a_sec_reg;
+  reg [29:0] add_a_ns_reg;
+  reg [15:0] add_a_frac_reg;
+  reg [47:0] add_b_sec_reg;
+  reg [29:0] add_b_ns_reg;
+  reg [15:0] add_b_frac_reg;
   wire [47:0] add_sec;
   wire [29:0] add_ns;
   wire [15:0] add_frac;
@@ -139,7 +146,7 @@ module skd_tod_step (
       add_b_sec  = prep_sec_reg;
       add_b_ns   = prep_qi_reg;
       add_b_frac = 16'd0;
-    end else if (count_reg == 5'd5) begin
+    end else if (count_reg == 5'd6) begin
       add_a_sec  = add_sec;
       add_a_ns   = add_ns;
       add_a_frac = add_frac;
@@ -152,12 +159,12 @@ module skd_tod_step (
   skd_tod_offset u_adder (
       .clk        (clk),
       .rst        (rst),
-      .time_sec   (add_a_sec),
-      .time_ns    (add_a_ns),
-      .time_frac  (add_a_frac),
-      .offset_sec (add_b_sec),
-      .offset_ns  (add_b_ns),
-      .offset_frac(add_b_frac),
+      .time_sec   (add_a_sec_reg),
+      .time_ns    (add_a_ns_reg),
+      .time_frac  (add_a_frac_reg),
+      .offset_sec (add_b_sec_reg),
+      .offset_ns  (add_b_ns_reg),
+      .offset_frac(add_b_frac_reg),
       .sum_sec    (add_sec),
       .sum_ns     (add_ns),
       .sum_frac   (add_frac)
@@ -203,11 +210,24 @@ module skd_tod_step (
       applied_ns_less_reg  <= 30'd0;
       applied_q_reg        <= 17'd0;
       applied_eps_less_reg <= 17'd0;
+      add_a_sec_reg        <= 48'd0;
+      add_a_ns_reg         <= 30'd0;
+      add_a_frac_reg       <= 16'd0;
+      add_b_sec_reg        <= 48'd0;
+      add_b_ns_reg         <= 30'd0;
+      add_b_frac_reg       <= 16'd0;
       refused_reg          <= 1'b0;
     end else begin
       refused_reg <= 1'b0;
-      apply_reg   <= apply_now;
-      switch_reg  <= apply_now;
+      apply_reg <= apply_now;
+
+      add_a_sec_reg <= add_a_sec;
+      add_a_ns_reg <= add_a_ns;
+      add_a_frac_reg <= add_a_frac;
+      add_b_sec_reg <= add_b_sec;
+      add_b_ns_reg <= add_b_ns;
+      add_b_frac_reg <= add_b_frac;
+      switch_reg <= apply_now;
 
       // PREPARATION SEQUENCE
       case (state_reg)
@@ -248,16 +268,16 @@ module skd_tod_step (
         end
         STATE_ADD: begin
           count_reg <= count_reg + 5'd1;
-          if (count_reg == 5'd4) begin
+          if (count_reg == 5'd5) begin
             new_grid_sec_reg  <= add_sec;
             new_grid_ns_reg   <= add_ns;
             new_grid_frac_reg <= add_frac;
           end
-          if (count_reg == 5'd5) begin
+          if (count_reg == 5'd6) begin
             new_shift_sec_reg <= add_sec;
             new_shift_ns_reg  <= add_ns;
           end
-          if (count_reg == 5'd9) begin
+          if (count_reg == 5'd11) begin
             new_total_sec_reg  <= add_sec;
             new_total_ns_reg   <= add_ns;
             new_total_frac_reg <= add_frac;
