@@ -22,7 +22,8 @@ class RecordModel:
         return time
 
 
-def check_stream(model, records, stream_drops=0, capture_losses=None, start_seq=0):
+def check_stream(model, records, stream_drops=0, capture_losses=None, start_seq=0,
+                 next_seq=None):
     """Compare the records taken from the stream with the model. Returns a
     list of failures and a summary. Records dropped at a full stream show as
     gaps in the sequence numbers, and their count must match stream_drops.
@@ -61,6 +62,9 @@ def check_stream(model, records, stream_drops=0, capture_losses=None, start_seq=
             expected_flags = flags_of[key]
             if record.flags & ~FLAG_LOSS != expected_flags:
                 failures.append(f"record {index} flags {record.flags:#x}, model {expected_flags:#x}")
+    if next_seq is not None:
+        # Records dropped after the last one taken show only in stream_seq.
+        gaps += (next_seq - sequence) % (1 << 16)
     missing = sum((wanted - seen).values())
     delivered = sum(seen.values())
     if gaps != stream_drops:

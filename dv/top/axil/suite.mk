@@ -1,1 +1,2 @@
 include dv/top/top.mk
+VARIANTS := small

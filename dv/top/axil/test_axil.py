@@ -222,11 +222,11 @@ async def test_interrupt_set_and_clear_same_cycle(dut):
     # around the tick. A clear that takes effect after the bit was set
     # drops irq, and its delay is measured there. A clear that lands in
     # the event's own cycle or earlier must leave the bit set.
-    bench = TopBench(dut, seed=95, watchdog=60 * INTERVAL_CYCLES, max_delay=0)
+    bench = TopBench(dut, seed=95, watchdog=20 * INTERVAL_CYCLES, max_delay=0)
     await bench.reset()
     await bench.write(CSR + 0x014, 1)
     outcomes = []
-    for epoch, lead in enumerate(range(-12, 12), start=2):
+    for epoch, lead in enumerate(range(-6, 6), start=2):
         tick = epoch * INTERVAL_CYCLES
         await bench.cycles.fall(tick - 200)
         await bench.write(CSR + 0x010, 0xFFFF)

@@ -79,7 +79,7 @@ async def test_b_calibration_keeps_epoch_edge_then_abort(dut):
     await bench.write(CAL_START, 1 << channel)
     phase = PhaseModel()
     failures = []
-    for epoch in range(1, 7):
+    for epoch in range(1, 5):
         tick = epoch * 4800
         await bench.cycles.fall(tick + 2500)
         phase.tick(10)

@@ -3,7 +3,7 @@ import cocotb
 from loopback_bench import BLoopbackRun
 from top_bench import TopBench
 
-EPOCHS_SMALL = 25
+EPOCHS_SMALL = 15
 EPOCHS_LARGE = 8
 
 

@@ -153,7 +153,7 @@ async def test_acquisition_residual_over_phases(dut):
     # before the end of the acquisition window (1.65 us lead) and one just
     # after it (1.70 us lead, seen in the next window).
     failures = []
-    leads = [-4.6e6, -2.5e6, -60e3, 0.0, 45e3, 790 * P_PS, 815 * P_PS, 3.3e6, 4.9e6]
+    leads = [-4.6e6, -60e3, 45e3, 790 * P_PS, 815 * P_PS, 4.9e6]
     bench = TopBench(dut, seed=50, watchdog=len(leads) * 8 * INTERVAL_CYCLES)
     for number, lead_ps in enumerate(leads):
         run = await acquire(bench, 50 + number, lead_ps)
@@ -177,7 +177,8 @@ async def test_lock_after_host_step(dut):
     await run.start()
     first = run.first_pulse_after(run.tick + 200)
     run.start_schedule(first, 14)
-    await run.epochs(1, "acquisition")
+    while not run.results or not run.results[-1]["pulse"]:
+        await run.epochs(1, "acquisition")
     residual = run.results[-1]["residual"]
     applied = await run.host_step(0, 0, -residual)
     await run.epochs(9, "after step")

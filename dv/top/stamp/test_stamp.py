@@ -125,7 +125,7 @@ async def test_backpressure_overflow_loss_and_sequence(dut):
     drops = await stamp.stream_drops()
     next_seq = await bench.read(STREAM_SEQ)
     status = await bench.read(IRQ_STATUS)
-    failures, summary = check_stream(stamp.model, stamp.stream.records, drops)
+    failures, summary = check_stream(stamp.model, stamp.stream.records, drops, next_seq=next_seq)
     dut._log.info(f"{summary}, stream_drops {drops}, stream_seq {next_seq}")
     if drops == 0:
         failures.append("backpressure dropped nothing, the case was not reached")

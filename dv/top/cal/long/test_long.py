@@ -22,7 +22,9 @@ async def test_calibration_2_16_hits(dut):
     # model builds from the same hits, and its error against true time
     # with the specification's targets.
     bench = TopBench(dut, seed=81, watchdog=CYCLES + 40_000)
-    stamp = StampBench(bench, seed=81, b_offset=3.7e-7)
+    # B runs 3e-3 fast, so its edges step 300 ps against the clock and
+    # spread uniformly over the period, as the calibration assumes.
+    stamp = StampBench(bench, seed=81, b_offset=3e-3)
     await stamp.start()
     await bench.write(CAL_CONFIG, K | 1 << 16)
     await bench.write(CAL_START, 1)
