@@ -9,7 +9,7 @@ once.
 offset      name              access reset      fields
 =========== ================= ====== ========== ==========================================
 0x000       CONTROL           W      0          bit 0 SNAPSHOT, bit 1 STEP (go), bit 2 SLEW
-                                                (go); reads 0
+                                                (go), reads 0
 0x004       STATUS            R      0          bit 0 slewing, 1 host step pending, 2 loop
                                                 step pending, 3 interval pending, 4 rate
                                                 taken from the loop, 5 bound pending,
@@ -27,7 +27,7 @@ offset      name              access reset      fields
 0x038       RATE              RW     0          signed rate, 2^-48 (shadowed)
 0x03C       RATE_ACTIVE       R      0          rate in force
 0x040       SLEW_BOUND_LO     RW     0          bound bits 31:0, u = 2^-48/12 ns
-0x044       SLEW_BOUND_HI     RW     0          bound bits 47:32 in 15:0; the write requests
+0x044       SLEW_BOUND_HI     RW     0          bound bits 47:32 in 15:0, the write requests
                                                 the bound (shadowed)
 0x048       BOUND_ACTIVE_LO   R      0          bound in force, bits 31:0
 0x04C       BOUND_ACTIVE_HI   R      0          bound in force, bits 47:32
@@ -46,7 +46,7 @@ offset      name              access reset      fields
 0x104+32k   OUT_PHASE_NS      RW     0          phase ns, below 10^9
 0x108+32k   OUT_PHASE_FRAC    RW     0          phase 2^-16 ns, bits 15:0
 0x10C+32k   OUT_WIDTH         RW     1          pulse width, cycles, 1 to 65,535
-0x110+32k   OUT_ENABLE        RW     0          bit 0 enable; writing 1 restarts the output
+0x110+32k   OUT_ENABLE        RW     0          bit 0 enable, writing 1 restarts the output
 0x114+32k   OUT_SKIPPED       R/C    0          skipped targets, saturating
 =========== ================= ====== ========== ==========================================
 

@@ -22,8 +22,7 @@ its fine count rounded down. After reset T(0) = 0 and
   T(n+1) = T(n) + INC(n) + J(n+1)
 
 where J(n) is a step that shows first in cycle n, as described under Steps
-(zero in most cycles).
-The increment is
+(zero in most cycles). The increment is
 
   INC(n) = P (1 + r 2^-48) + s(n) u
 
@@ -66,8 +65,8 @@ current grid time is 0 with epoch index 0 and the next grid time is I.
   effect at the first tick whose grid time is a whole second (index 0).
   ``interval_changed`` pulses with that tick, ``interval_us``, E and the tag
   change with it, and the next grid time becomes that second plus the new I.
-- A tick can come at most once in three cycles, which a step can reach but
-  normal counting never does.
+- Two ticks are at least three cycles apart. Only a step remainder can bring
+  them that close.
 
 Changes at a tick
 -----------------
@@ -114,7 +113,7 @@ Steps
 
 Steps are forward only and are applied at a tick. A step has three parts:
 whole seconds S, whole intervals Q and a remainder R below I (ns and
-2^-16 ns). The host gives all three; the loop gives R alone
+2^-16 ns). The host gives all three, and the loop gives R alone
 (``loop_step_amount`` in the 94-bit time format, whose seconds must be zero).
 
 A request is refused with ``step_refused`` when S is negative (the seconds
@@ -155,12 +154,12 @@ and steps move targets as described above. For a target t let
 target is examined in the pair of cycles (n, n+1), first from n = a + 12 and
 after each decision at n = m from n = m + 6:
 
-- if E(n) < 0, the target is skipped;
-- else if E(n+1) < 0 and the increment from n to n+1 carries a step
-  remainder, the target is skipped;
-- else if E(n+1) < 0, a pulse is issued in cycle n with code
-  min(255, floor(E(n) / 273066)), which is round((t - T(n)) x 256 / P_f);
-- otherwise the next pair is examined.
+- If E(n) < 0, the target is skipped.
+- Else, if E(n+1) < 0 and a step shows first in cycle n+1 (n+1 = C+7 of
+  the tick C that applied it), the target is skipped.
+- Else, if E(n+1) < 0, a pulse is issued in cycle n with code
+  min(255, floor(E(n) / 273066)), which is round((t - T(n)) x 256 / P_f).
+- Otherwise the next pair is examined.
 
 A skipped or issued target is replaced by the next one. Each skip adds one to
 the output's SKIPPED count and to SKIP_TOTAL. ``pulse_skipped`` pulses in
