@@ -383,10 +383,37 @@ module skd_dnl #(
   wire at_fail = (req_addr_reg == A_FAIL_COUNT);
 
   wire [ADDR_W-1:0] count_offset = req_addr_reg - A_HIT_COUNT;
+  // Channel selects compare the index with every channel, so an index past
+  // the last channel reads zero instead of a bit beyond the vector.
+  function channel_bit;
+    input [N_CH-1:0] vector;
+    input [CH_ADDR_W-1:0] index;
+    integer channel;
+    begin
+      channel_bit = 1'b0;
+      for (channel = 0; channel < N_CH; channel = channel + 1) begin
+        if ({{(32 - CH_ADDR_W) {1'b0}}, index} == channel) channel_bit = vector[channel];
+      end
+    end
+  endfunction
+
+  function [COUNT_W-1:0] channel_count;
+    input [N_CH*COUNT_W-1:0] vector;
+    input [CH_ADDR_W-1:0] index;
+    integer channel;
+    begin
+      channel_count = {COUNT_W{1'b0}};
+      for (channel = 0; channel < N_CH; channel = channel + 1) begin
+        if ({{(32 - CH_ADDR_W) {1'b0}}, index} == channel)
+          channel_count = vector[COUNT_W*channel+:COUNT_W];
+      end
+    end
+  endfunction
+
   wire [ADDR_W-3:0] count_index = count_offset[ADDR_W-1:2];
   wire at_count = (count_offset[1:0] == 2'b00) & (count_index < COUNT_ENTRIES) &
       (req_addr_reg >= A_HIT_COUNT);
-  wire [COUNT_W-1:0] count_value = hit_count[COUNT_W*count_index[CH_ADDR_W-1:0]+:COUNT_W];
+  wire [COUNT_W-1:0] count_value = channel_count(hit_count, count_index[CH_ADDR_W-1:0]);
 
   // CONFIGURATION
   wire [4:0] config_k = req_wdata_reg[4:0];
@@ -400,8 +427,8 @@ module skd_dnl #(
   // COMMANDS
   assign start_mask = req_wdata_reg[N_CH-1:0];
   wire start_refused = |(start_mask & busy);
-  wire channel_busy = busy[table_channel_reg];
-  wire channel_uncal = uncal[table_channel_reg];
+  wire channel_busy = channel_bit(busy, table_channel_reg);
+  wire channel_uncal = channel_bit(uncal, table_channel_reg);
   wire channel_ok = (req_wdata_reg[CH_W-1:0] < CHANNELS) & (req_wdata_reg[DATA_W-1:CH_W] == 0);
 
   assign start_valid = write & at_start & ~start_refused;
@@ -579,7 +606,7 @@ module skd_dnl #(
           fail_count_reg + fail_step;
     end
     if (table_begin) begin
-      host_bank_reg  <= req_write_reg ? ~bank[table_channel_reg] : bank[table_channel_reg];
+      host_bank_reg  <= req_write_reg ^ channel_bit(bank, table_channel_reg);
       host_write_reg <= req_write_reg;
       host_addr_reg  <= {table_channel_reg, table_code_reg};
       host_wdata_reg <= req_wdata_reg[FINE_W-1:0];

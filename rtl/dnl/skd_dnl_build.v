@@ -74,6 +74,32 @@ module skd_dnl_build #(
   wire use_clear = |clear_ready;
   wire [N_CH-1:0] pick = use_clear ? clear_pick : build_pick;
 
+  // Channel selects compare the index with every channel, so an index past
+  // the last channel reads zero instead of a bit beyond the vector.
+  function channel_bit;
+    input [N_CH-1:0] vector;
+    input [CH_ADDR_W-1:0] index;
+    integer channel;
+    begin
+      channel_bit = 1'b0;
+      for (channel = 0; channel < N_CH; channel = channel + 1) begin
+        if ({{(32 - CH_ADDR_W) {1'b0}}, index} == channel) channel_bit = vector[channel];
+      end
+    end
+  endfunction
+
+  function [2:0] channel_k;
+    input [3*N_CH-1:0] vector;
+    input [CH_ADDR_W-1:0] index;
+    integer channel;
+    begin
+      channel_k = 3'd0;
+      for (channel = 0; channel < N_CH; channel = channel + 1) begin
+        if ({{(32 - CH_ADDR_W) {1'b0}}, index} == channel) channel_k = vector[3*channel+:3];
+      end
+    end
+  endfunction
+
   reg [CH_ADDR_W-1:0] pick_index;
   integer i;
   always @(*) begin
@@ -147,8 +173,8 @@ module skd_dnl_build #(
     if (state_reg == S_IDLE) begin
       build_reg      <= ~use_clear;
       channel_reg    <= pick_index;
-      k_index_reg    <= k_index[3*pick_index+:3];
-      write_bank_reg <= ~bank[pick_index];
+      k_index_reg    <= channel_k(k_index, pick_index);
+      write_bank_reg <= ~channel_bit(bank, pick_index);
     end
   end
 

@@ -91,11 +91,25 @@ module skd_dnl_ctrl #(
   wire [N_CH-1:0] take;
   wire [N_CH-1:0] last;
 
+  // Channel selects compare the index with every channel, so an index past
+  // the last channel reads zero instead of a bit beyond the vector.
+  function channel_bit;
+    input [N_CH-1:0] vector;
+    input [CH_ADDR_W-1:0] index;
+    integer channel;
+    begin
+      channel_bit = 1'b0;
+      for (channel = 0; channel < N_CH; channel = channel + 1) begin
+        if ({{(32 - CH_ADDR_W) {1'b0}}, index} == channel) channel_bit = vector[channel];
+      end
+    end
+  endfunction
+
   wire [CH_ADDR_W-1:0] hit_index = hit_channel_reg[CH_ADDR_W-1:0];
   wire hit_in_range = ({{(32 - `SKD_CH_W) {1'b0}}, hit_channel_reg} < N_CH);
-  wire hit_counted = hit_valid_reg & hit_in_range & counting[hit_index];
+  wire hit_counted = hit_valid_reg & hit_in_range & channel_bit(counting, hit_index);
 
-  assign push_valid   = hit_counted & take[hit_index];
+  assign push_valid   = hit_counted & channel_bit(take, hit_index);
   assign push_channel = hit_index;
   assign push_code    = hit_code_reg;
   wire hit_accept = push_valid & push_ready;

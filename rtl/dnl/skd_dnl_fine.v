@@ -77,10 +77,24 @@ module skd_dnl_fine #(
   wire [CODE_W-1:0] s1_code = s1_fields_reg[REC_W-CH_W-1-:CODE_W];
   wire s1_in_range = ({{(32 - CH_W) {1'b0}}, s1_channel} < N_CH);
 
+  // Channel selects compare the index with every channel, so an index past
+  // the last channel reads zero instead of a bit beyond the vector.
+  function channel_bit;
+    input [N_CH-1:0] vector;
+    input [CH_ADDR_W-1:0] index;
+    integer channel;
+    begin
+      channel_bit = 1'b0;
+      for (channel = 0; channel < N_CH; channel = channel + 1) begin
+        if ({{(32 - CH_ADDR_W) {1'b0}}, index} == channel) channel_bit = vector[channel];
+      end
+    end
+  endfunction
+
   // The bank and the UNCAL flag are sampled here once for the record, so a
   // swap in any other cycle cannot give the record parts of two tables.
-  wire s1_bank = s1_in_range & bank[s1_channel[CH_ADDR_W-1:0]];
-  wire s1_uncal = ~s1_in_range | uncal[s1_channel[CH_ADDR_W-1:0]];
+  wire s1_bank = s1_in_range & channel_bit(bank, s1_channel[CH_ADDR_W-1:0]);
+  wire s1_uncal = ~s1_in_range | channel_bit(uncal, s1_channel[CH_ADDR_W-1:0]);
   wire [LINEAR_W-1:0] s1_linear_product = s1_code * PERIOD_FINE;
 
   wire [CODE_W-1:0] unused_linear_bits = s1_linear_product[CODE_W-1:0];
