@@ -43,6 +43,7 @@ module skd_tod_counter (
   localparam [3:0] PERIOD_SUB = 4'd4;
   localparam [51:0] PERIOD_INC = {PERIOD_SUB, PERIOD_FRAC};
   localparam [29:0] NS_NEAR_BEFORE = 30'd999999995;
+  localparam [14:0] LOW_TOP_BEFORE = 15'd32763;
 
   localparam [1:0] SLEW_IDLE = 2'd0;
   localparam [1:0] SLEW_BOUND = 2'd1;
@@ -125,6 +126,7 @@ module skd_tod_counter (
   reg carry_hi_reg;
   reg [29:0] ns_reg;
   reg near_reg;
+  reg low_top_reg;
   reg carry_ns_reg;
   reg [23:0] sec_lo_reg;
   reg carry_sec_reg;
@@ -148,7 +150,12 @@ module skd_tod_counter (
   wire start_empty = (slew_count == 32'd0);
   wire start_last = (slew_count == 32'd1);
   wire count_last = (slew_count_reg == 32'd1);
-  wire [31:0] count_less = slew_count_reg - 32'd1;
+  // The countdown runs in 16-bit halves, the high half borrowing when the
+  // low half is zero, so that neither half waits for the other.
+  wire low_empty = (slew_count_reg[15:0] == 16'd0);
+  wire [15:0] count_less_lo = slew_count_reg[15:0] - 16'd1;
+  wire [15:0] count_less_hi = slew_count_reg[31:16] - {15'd0, low_empty};
+  wire [31:0] count_less = {count_less_hi, count_less_lo};
 
   always @(*) begin
     slew_phase_next    = slew_phase_reg;
@@ -197,7 +204,16 @@ module skd_tod_counter (
   // The increment is 2 ns plus a carry, so a wrap at 10^9 is only possible
   // from 999,999,997 up. That range is flagged a cycle ahead, and the wrap
   // itself is then decided on the two low bits.
-  wire [29:0] ns_plain = ns_reg + 30'd2 + {29'd0, carry_hi_reg};
+  // The low 15 bits and the high 15 bits are added side by side. The carry
+  // between them is only possible from 32,765 up, which is flagged a cycle
+  // ahead like the wrap, so it is decided on the two low bits.
+  wire [14:0] low_plain = ns_reg[14:0] + 15'd2 + {14'd0, carry_hi_reg};
+  wire [1:0] low_above_top = ns_reg[1:0] - 2'd1;
+  wire low_carry = low_top_reg & ((low_above_top != 2'd0) | carry_hi_reg);
+  wire [14:0] high_plain = ns_reg[29:15] + {14'd0, low_carry};
+  wire [29:0] ns_plain = {high_plain, low_plain};
+  wire low_top_next = ~low_carry & (carry_hi_reg ? (ns_reg[14:0] >= LOW_TOP_BEFORE - 15'd1) :
+      (ns_reg[14:0] >= LOW_TOP_BEFORE));
   wire [1:0] ns_above_near = ns_reg[1:0] - 2'd1;
   wire ns_wrap = near_reg & ((ns_above_near != 2'd0) | carry_hi_reg);
   wire [29:0] ns_wrapped = {28'd0, ns_above_near} + {29'd0, carry_hi_reg} - 30'd1;
@@ -221,6 +237,7 @@ module skd_tod_counter (
       carry_hi_reg      <= carry_hi_at(LEAD - 1);
       ns_reg            <= ns_at(LEAD - 2);
       near_reg          <= 1'b0;
+      low_top_reg       <= 1'b0;
       carry_ns_reg      <= 1'b0;
       sec_lo_reg        <= 24'd0;
       carry_sec_reg     <= 1'b0;
@@ -248,6 +265,7 @@ module skd_tod_counter (
 
       ns_reg            <= ns_wrap ? ns_wrapped : ns_plain;
       near_reg          <= near_next;
+      low_top_reg       <= ~ns_wrap & low_top_next;
       carry_ns_reg      <= ns_wrap;
 
       sec_lo_reg        <= sec_lo_sum[23:0];

@@ -135,6 +135,12 @@ module skd_tod_grid (
   reg [29:0] shift_cur_ns_reg;
   reg [16:0] shift_cur_idx_reg;
   reg [24:0] shift_cur_lo_reg;
+  reg shift_cur_wrap_reg;
+  reg [23:0] shift_cur_lo2_reg;
+  reg shift_cur_carry_reg;
+  reg [23:0] shift_cur_hi2_reg;
+  reg [29:0] shift_cur_ns3_reg;
+  reg [16:0] shift_cur_idx3_reg;
   reg [23:0] shift_cur_hi_sum_reg;
   reg [47:0] shift_cur_sec_reg;
   reg [29:0] shift_cur_ns2_reg;
@@ -142,6 +148,12 @@ module skd_tod_grid (
   reg [29:0] shift_next_ns_reg;
   reg [16:0] shift_next_idx_reg;
   reg [24:0] shift_next_lo_reg;
+  reg shift_next_wrap_reg;
+  reg [23:0] shift_next_lo2_reg;
+  reg shift_next_carry_reg;
+  reg [23:0] shift_next_hi2_reg;
+  reg [29:0] shift_next_ns3_reg;
+  reg [16:0] shift_next_idx3_reg;
   reg [23:0] shift_next_hi_sum_reg;
   reg [47:0] shift_next_sec_reg;
   reg [29:0] shift_next_ns2_reg;
@@ -167,13 +179,14 @@ module skd_tod_grid (
   // EPOCH NUMBER
   reg [5:0] mul_count_reg;
   reg mul_half_reg;
-  reg [16:0] mul_eps_reg;
+  reg [15:0] mul_eps_reg;
   reg [47:0] mul_sec_reg;
   reg [16:0] mul_idx_reg;
   reg [31:0] mul_lo_reg;
   reg [31:0] mul_hi_reg;
   reg mul_carry_reg;
   reg mul_msb_reg;
+  reg [47:0] mul_addend_reg;
   reg [63:0] epoch_number_reg;
 
   // TICK DECISION
@@ -190,19 +203,19 @@ module skd_tod_grid (
   wire [24:0] next_sec_lo_plus = {1'b0, next_sec_reg[23:0]} + 25'd1;
   wire [23:0] follow_sec_hi = follow_sec_hi_reg + {23'd0, follow_sec_lo_reg[24]};
 
-  // STEP SHIFT, TWO STAGES
+  // STEP SHIFT, THREE STAGES
   wire cur_shift_wrap = (cur_idx_reg >= shift_eps_less);
   wire [29:0] cur_shift_ns = cur_shift_wrap ? cur_ns_reg + shift_ns_less : cur_ns_reg + shift_ns;
   wire [16:0] cur_shift_idx = cur_shift_wrap ? cur_idx_reg - shift_eps_less :
       cur_idx_reg + shift_intervals;
-  wire [24:0] cur_shift_lo = {1'b0, cur_sec_reg[23:0]} + {1'b0, shift_sec[23:0]} +
-      {24'd0, cur_shift_wrap};
+  wire [24:0] cur_shift_lo = {1'b0, cur_sec_reg[23:0]} + {1'b0, shift_sec[23:0]};
+  wire [24:0] cur_shift_lo2 = {1'b0, shift_cur_lo_reg[23:0]} + {24'd0, shift_cur_wrap_reg};
   wire next_shift_wrap = (next_idx_reg >= shift_eps_less);
   wire [29:0] next_shift_ns = next_shift_wrap ? next_ns_reg + shift_ns_less : next_ns_reg + shift_ns;
   wire [16:0] next_shift_idx = next_shift_wrap ? next_idx_reg - shift_eps_less :
       next_idx_reg + shift_intervals;
-  wire [24:0] next_shift_lo = {1'b0, next_sec_reg[23:0]} + {1'b0, shift_sec[23:0]} +
-      {24'd0, next_shift_wrap};
+  wire [24:0] next_shift_lo = {1'b0, next_sec_reg[23:0]} + {1'b0, shift_sec[23:0]};
+  wire [24:0] next_shift_lo2 = {1'b0, shift_next_lo_reg[23:0]} + {24'd0, shift_next_wrap_reg};
 
   // OUTPUT EVENT
   wire [47:0] event_sec = event_tick ? next_sec_reg : cur_sec_reg;
@@ -215,9 +228,9 @@ module skd_tod_grid (
   wire event_any = event_tick | stepped_s10_reg;
 
   // EPOCH NUMBER, TWO CYCLES A BIT
-  wire [47:0] mul_addend = mul_eps_reg[16] ? mul_sec_reg : 48'd0;
-  wire [32:0] mul_lo_sum = {1'b0, mul_lo_reg[30:0], 1'b0} + {1'b0, mul_addend[31:0]};
-  wire [31:0] mul_hi_sum = {mul_hi_reg[30:0], mul_msb_reg} + {16'd0, mul_addend[47:32]} +
+  // The addend of each bit is registered when the bit before it ends.
+  wire [32:0] mul_lo_sum = {1'b0, mul_lo_reg[30:0], 1'b0} + {1'b0, mul_addend_reg[31:0]};
+  wire [31:0] mul_hi_sum = {mul_hi_reg[30:0], mul_msb_reg} + {16'd0, mul_addend_reg[47:32]} +
       {31'd0, mul_carry_reg};
   wire [32:0] idx_lo_sum = {1'b0, mul_lo_reg} + {16'd0, mul_idx_reg};
   wire [31:0] idx_hi_sum = mul_hi_reg + {31'd0, mul_carry_reg};
@@ -268,6 +281,18 @@ module skd_tod_grid (
       shift_cur_hi_sum_reg   <= 24'd0;
       shift_cur_sec_reg      <= 48'd0;
       shift_cur_ns2_reg      <= 30'd0;
+      shift_cur_wrap_reg     <= 1'b0;
+      shift_cur_lo2_reg      <= 24'd0;
+      shift_cur_carry_reg    <= 1'b0;
+      shift_cur_hi2_reg      <= 24'd0;
+      shift_cur_ns3_reg      <= 30'd0;
+      shift_cur_idx3_reg     <= 17'd0;
+      shift_next_wrap_reg    <= 1'b0;
+      shift_next_lo2_reg     <= 24'd0;
+      shift_next_carry_reg   <= 1'b0;
+      shift_next_hi2_reg     <= 24'd0;
+      shift_next_ns3_reg     <= 30'd0;
+      shift_next_idx3_reg    <= 17'd0;
       shift_cur_idx2_reg     <= 17'd0;
       shift_next_ns_reg      <= 30'd0;
       shift_next_idx_reg     <= 17'd0;
@@ -293,13 +318,14 @@ module skd_tod_grid (
       out_change_reg         <= 1'b0;
       mul_count_reg          <= 6'd0;
       mul_half_reg           <= 1'b0;
-      mul_eps_reg            <= 17'd0;
+      mul_eps_reg            <= 16'd0;
       mul_sec_reg            <= 48'd0;
       mul_idx_reg            <= 17'd0;
       mul_lo_reg             <= 32'd0;
       mul_hi_reg             <= 32'd0;
       mul_carry_reg          <= 1'b0;
       mul_msb_reg            <= 1'b0;
+      mul_addend_reg         <= 48'd0;
       epoch_number_reg       <= 64'd0;
     end else begin
       // INTERVAL WRITE
@@ -351,30 +377,40 @@ module skd_tod_grid (
       shift_cur_ns_reg <= cur_shift_ns;
       shift_cur_idx_reg <= cur_shift_idx;
       shift_cur_lo_reg <= cur_shift_lo;
+      shift_cur_wrap_reg <= cur_shift_wrap;
       shift_cur_hi_sum_reg <= cur_sec_reg[47:24] + shift_sec[47:24];
-      shift_cur_sec_reg <= {
-        shift_cur_hi_sum_reg + {23'd0, shift_cur_lo_reg[24]}, shift_cur_lo_reg[23:0]
-      };
       shift_cur_ns2_reg <= shift_cur_ns_reg;
       shift_cur_idx2_reg <= shift_cur_idx_reg;
+      shift_cur_lo2_reg <= cur_shift_lo2[23:0];
+      shift_cur_carry_reg <= shift_cur_lo_reg[24] | cur_shift_lo2[24];
+      shift_cur_hi2_reg <= shift_cur_hi_sum_reg;
+      shift_cur_ns3_reg <= shift_cur_ns2_reg;
+      shift_cur_idx3_reg <= shift_cur_idx2_reg;
+      shift_cur_sec_reg <= {shift_cur_hi2_reg + {23'd0, shift_cur_carry_reg}, shift_cur_lo2_reg};
       shift_next_ns_reg <= next_shift_ns;
       shift_next_idx_reg <= next_shift_idx;
       shift_next_lo_reg <= next_shift_lo;
+      shift_next_wrap_reg <= next_shift_wrap;
       shift_next_hi_sum_reg <= next_sec_reg[47:24] + shift_sec[47:24];
-      shift_next_sec_reg <= {
-        shift_next_hi_sum_reg + {23'd0, shift_next_lo_reg[24]}, shift_next_lo_reg[23:0]
-      };
       shift_next_ns2_reg <= shift_next_ns_reg;
       shift_next_idx2_reg <= shift_next_idx_reg;
+      shift_next_lo2_reg <= next_shift_lo2[23:0];
+      shift_next_carry_reg <= shift_next_lo_reg[24] | next_shift_lo2[24];
+      shift_next_hi2_reg <= shift_next_hi_sum_reg;
+      shift_next_ns3_reg <= shift_next_ns2_reg;
+      shift_next_idx3_reg <= shift_next_idx2_reg;
+      shift_next_sec_reg <= {
+        shift_next_hi2_reg + {23'd0, shift_next_carry_reg}, shift_next_lo2_reg
+      };
 
       // GRID UPDATE
       if (event_shift) begin
         cur_sec_reg  <= shift_cur_sec_reg;
-        cur_ns_reg   <= shift_cur_ns2_reg;
-        cur_idx_reg  <= shift_cur_idx2_reg;
+        cur_ns_reg   <= shift_cur_ns3_reg;
+        cur_idx_reg  <= shift_cur_idx3_reg;
         next_sec_reg <= shift_next_sec_reg;
-        next_ns_reg  <= shift_next_ns2_reg;
-        next_idx_reg <= shift_next_idx2_reg;
+        next_ns_reg  <= shift_next_ns3_reg;
+        next_idx_reg <= shift_next_idx3_reg;
       end else if (event_tick) begin
         cur_sec_reg <= next_sec_reg;
         cur_ns_reg  <= next_ns_reg;
@@ -426,8 +462,9 @@ module skd_tod_grid (
       if (event_pipe_reg[0]) begin
         mul_count_reg <= 6'd18;
         mul_half_reg  <= 1'b0;
-        mul_eps_reg   <= hold_eps_reg;
+        mul_eps_reg   <= hold_eps_reg[15:0];
         mul_sec_reg   <= hold_sec_reg;
+        mul_addend_reg <= hold_eps_reg[16] ? hold_sec_reg : 48'd0;
         mul_idx_reg   <= hold_idx_reg;
         mul_lo_reg    <= 32'd0;
         mul_hi_reg    <= 32'd0;
@@ -441,7 +478,8 @@ module skd_tod_grid (
         end else begin
           mul_hi_reg    <= mul_hi_sum;
           mul_carry_reg <= 1'b0;
-          mul_eps_reg   <= {mul_eps_reg[15:0], 1'b0};
+          mul_eps_reg   <= {mul_eps_reg[14:0], 1'b0};
+          mul_addend_reg <= mul_eps_reg[15] ? mul_sec_reg : 48'd0;
           mul_count_reg <= mul_count_reg - 6'd1;
         end
       end else if (mul_count_reg == 6'd1) begin
