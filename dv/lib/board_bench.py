@@ -235,6 +235,9 @@ class LoopbackPath:
         self.task = cocotb.start_soon(self._run())
         return self
 
+    def on_pulse(self, strobe):
+        pass
+
     async def _run(self):
         dut = self.dut
         while True:
@@ -249,6 +252,7 @@ class LoopbackPath:
             leave = delay_line_time(self.clock, cycle, code)
             strobe = self.driver.pin_event(channels[0], leave + self.path, "lbk", len(self.pulses))
             self.pulses.append((cycle, channels[0], code, strobe))
+            self.on_pulse(strobe)
             await self.cycles.fall(cycle + 1)
             if int(dut.lbk_pulse.value):
                 self.errors.append(f"lbk_pulse high for more than one cycle at {cycle}")

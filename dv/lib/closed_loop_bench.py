@@ -5,7 +5,7 @@ from board import FrontEnd, GnssReceiver, Interpolator, OscillatorA, OscillatorB
 from board_bench import DacSlave, PulseMonitor
 from gnss_bench import GnssBench
 from loop import LoopModel
-from top_bench import SRV, TOD
+from top_bench import ENS, SRV, TOD
 
 INTERVAL_CYCLES = 4800
 FINE_PER_S = 10**9 * 65_536
@@ -37,7 +37,7 @@ class LoopRun:
     loop model built from the same board description."""
 
     def __init__(self, bench, seed, utc_fraction_ps=0.99993e12, lead_ps=0.0, tc_log2=4,
-                 outage=(), **noise):
+                 outage=(), cap=None, b_step=None, **noise):
         self.bench = bench
         self.options = board_options(bench, seed, utc_fraction_ps, **noise)
         self.gnss = GnssBench(bench, seed, UTC_SECONDS, utc_fraction_ps,
@@ -61,6 +61,12 @@ class LoopRun:
                                servo_options=dict(tc_log2=tc_log2, fit_log2=4,
                                                   slew_bound=BOUND_CAP),
                                outage=outage)
+        self.cap = cap
+        if cap is not None:
+            self.model.ensemble.cap = cap
+        if b_step is not None:
+            stamp.oscillator_b.add_step(*b_step)
+            self.model.b.add_step(*b_step)
         self.pulses = None
         self.dac = None
 
@@ -75,6 +81,8 @@ class LoopRun:
         await bench.write(SRV + 0x01C, BOUND_CAP >> 32)
         await bench.write(SRV + 0x004, self.tc_log2 | 4 << 8)
         await bench.write(SRV + 0x000, 1)
+        if self.cap is not None:
+            await bench.write(ENS + 0x000, self.cap)
         assert bench.cycles.now() < INTERVAL_CYCLES - 10, "set-up ran past the first tick"
         self.model.run_first()
         seconds, intervals, remainder = gnss.step_to_utc(self.lead, 2 * INTERVAL_CYCLES)

@@ -32,6 +32,14 @@ async def test_loop_lock_and_steady_state(dut):
     dut._log.info(f"pulse errors, design {np.round(design[:count], 1).tolist()}")
     dut._log.info(f"pulse errors, model {np.round(model[:count], 1).tolist()}")
     failures = run.dac.errors[:]
+
+    # The first frame carries D_base, and each later one the code of the
+    # program run one epoch before.
+    sent = frames[1:]
+    common = min(len(sent), len(run.model.codes))
+    if sent[:common] != run.model.codes[:common]:
+        first = next(index for index in range(common) if sent[index] != run.model.codes[index])
+        failures.append(f"DAC frame {first + 1}: code {sent[first]}, model {run.model.codes[first]}")
     if count < STEADY:
         failures.append(f"{len(design)} output pulses, model {len(model)}")
     else:
