@@ -28,7 +28,6 @@ module skd_pm_ref (
 );
 
   localparam OFFSET_W = `SKD_OFFSET_W;
-  localparam [12:0] PERIOD_LOW = 13'd5461;  // 136533 - 2^17
 
   // NOMINAL CYCLES SINCE THE LAST REFERENCE
   reg  [19:0] interval_us_reg;
@@ -44,12 +43,17 @@ module skd_pm_ref (
     interval_cycles_reg <= {3'd0, interval_us, 9'd0} - {7'd0, interval_us, 5'd0};
   end
 
+  // The nominal count has no reset, to keep the reset net off its 32-bit
+  // add. Its value is unused until the first reference after reset, which
+  // restarts the phase and clears the count.
+  always @(posedge clk) begin
+    nominal_reg <= (ref_take ? 32'd0 : nominal_reg) + tick_cycles;
+  end
+
   always @(posedge clk) begin
     if (rst) begin
-      nominal_reg        <= 32'd0;
       interval_moved_reg <= 1'b0;
     end else begin
-      nominal_reg <= (ref_take ? 32'd0 : nominal_reg) + tick_cycles;
       if (interval_us != interval_us_reg) begin
         interval_moved_reg <= 1'b1;
       end else if (ref_take) begin
@@ -180,25 +184,39 @@ module skd_pm_ref (
       .remainder(carry_third)
   );
 
-  reg [29:0] low_product_reg;
-  reg [15:0] r4_deviation_reg;
-  reg [33:0] whole_reg;
-  reg [33:0] whole2_reg;
-  reg [33:0] whole3_reg;
-  reg [33:0] whole4_reg;
+  // The low part of the period, 5461 = 85 x 64 + 21 with 85 = 5 x 17, is
+  // multiplied as shifted adds over three stages, so no stage holds more
+  // than one add of 23 bits.
+  reg  [18:0] times5_reg;
+  reg  [15:0] m1_deviation_reg;
+  reg  [22:0] times85_reg;
+  reg  [20:0] times21_reg;
+  reg  [15:0] m2_deviation_reg;
+  reg  [29:0] low_product_reg;
+  reg  [15:0] m3_deviation_reg;
+  reg  [33:0] whole_reg;
+  reg  [33:0] step_whole_reg;
+
+  wire [15:0] deviation3 = r3_deviation_reg;
 
   always @(posedge clk) begin
-    low_product_reg <= $signed(r3_deviation_reg) * $signed({1'b0, PERIOD_LOW});
-    r4_deviation_reg <= r3_deviation_reg;
-    whole_reg        <= {r4_deviation_reg[15], r4_deviation_reg, 17'd0} + {{4{low_product_reg[29]}}, low_product_reg};
-    whole2_reg <= whole_reg;
-    whole3_reg <= whole2_reg;
-    whole4_reg <= whole3_reg;
+    times5_reg <= {{3{deviation3[15]}}, deviation3} + {deviation3[15], deviation3, 2'b00};
+    m1_deviation_reg <= deviation3;
+
+    times85_reg <= {{4{times5_reg[18]}}, times5_reg} + {times5_reg, 4'b0000};
+    times21_reg      <= {{2{times5_reg[18]}}, times5_reg} + {m1_deviation_reg[15], m1_deviation_reg, 4'b0000};
+    m2_deviation_reg <= m1_deviation_reg;
+
+    low_product_reg <= {times85_reg[22], times85_reg, 6'd0} + {{9{times21_reg[20]}}, times21_reg};
+    m3_deviation_reg <= m2_deviation_reg;
+
+    whole_reg        <= {m3_deviation_reg[15], m3_deviation_reg, 17'd0} + {{4{low_product_reg[29]}}, low_product_reg};
+    step_whole_reg <= whole_reg;
   end
 
   // PHASE UPDATE
   // The quotient leaves the divider five cycles after stage 3, together
-  // with whole4_reg.
+  // with step_whole_reg.
   localparam HOLD_DEPTH = 5;
 
   wire    [        63:0] step_sum;
@@ -218,7 +236,7 @@ module skd_pm_ref (
 
   skd_gref_add u_step (
       .clk(clk),
-      .a  ({{30{whole4_reg[33]}}, whole4_reg}),
+      .a  ({{30{step_whole_reg[33]}}, step_whole_reg}),
       .b  ({{46{carry_quotient[17]}}, carry_quotient}),
       .sub(1'b0),
       .sum(step_sum)
