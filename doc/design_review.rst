@@ -27,7 +27,9 @@ First review
      - A systolic insertion buffer after latency correction sorts on
        corrected time and releases on a watermark. Channel latencies may
        spread over at most 16 coarse periods.
-     - pending
+     - ``unit-tsc`` same_and_adjacent_periods; ``top-stamp``
+       test_same_and_adjacent_periods_unequal_latency; proof
+       ``formal/tsc/reorder.sby``
    * - R2
      - After reset the host steps the time by about 1.8e9 s to reach UTC and
        the grid is left behind, so a tick fires every cycle. An interval
@@ -38,7 +40,8 @@ First review
        intervals) of a step move the time, the grid and the pulse targets
        together. Intervals divide one second and change at a whole-second
        tick. The correction tag comes from the grid time.
-     - pending
+     - ``top-time`` test_utc_step_after_reset, test_interval_change_short;
+       ``unit-tod`` steps, interval_change
    * - R3
      - A live event just before the loopback return is taken as the sample,
        and the return goes to the user as an event. A live event in the
@@ -47,7 +50,8 @@ First review
      - The decision waits in the reorder buffer until the gate has closed.
        One record in the gate is the sample, two or more go to the stream
        with COLLIDE, records outside the gate are plain live records.
-     - pending
+     - ``unit-tsc`` loopback_decisions; ``unit-lbk`` collisions; ``top-lbk``
+       test_collision_live_event_before_inside_after_gate
    * - R4
      - A calibration aborted at 30,000 hits leaves the bins full, so the next
        2^16-hit run builds a table that spans 1.46 periods. A host swap
@@ -57,7 +61,9 @@ First review
        clamped to P_f and a failed check keeps the old table. Load and swap
        are refused while calibrating or building. The builder sets the bank
        bit instead of toggling it.
-     - pending
+     - ``unit-dnl`` abort_then_full_run, reset_mid_calibration_then_accuracy,
+       host_load_and_swap, check_failure_and_build_order; proofs
+       ``formal/dnl``
    * - R5
      - After a long outage the offset exceeds the tracking window and gate,
        so holdover never ends. Stepping by the offset modulo the interval
@@ -66,7 +72,9 @@ First review
      - The residual is signed in (-I/2, I/2]. A lag is stepped forward and a
        lead is slewed back. Window and gate widen per holdover epoch, and
        holdover ends after G consistent pulses through acquisition.
-     - pending
+     - ``unit-gref`` tracking_cases, acquisition_phases; ``unit-srv``
+       test_acquisition; ``top-ref`` test_holdover_and_return; ``top-loop``
+       test_lock_after_lag, test_lock_after_lead
    * - R6
      - With a cap of 0.7 x 2^30 and two members, B steps and is dropped. A's
        excess can only go to B, so B keeps 30% or the weights sum to
@@ -76,7 +84,8 @@ First review
        members weigh 0 and the remainder goes to the largest weight below
        its cap. While GNSS is valid the A-GNSS and B-GNSS innovations decide
        which member stepped.
-     - pending
+     - ``unit-ens`` step_in_b_with_cap; ``top-stat_ensemble``
+       test_cap_b_step; ``top-loop`` test_b_step_with_cap
    * - R7
      - B's channel armed only from the tick to its first edge drops
        loopback returns or takes them as B's edge. While B's channel
@@ -85,7 +94,9 @@ First review
      - B's channel is armed continuously, and routing picks the first
        non-loopback B record at or after each tick, also while B
        calibrates. B's loopback slot lies midway between B edges.
-     - pending
+     - ``unit-tsc`` b_epoch_record; ``top-cal``
+       test_b_calibration_keeps_epoch_edge_then_abort; ``top-lbk``
+       test_loopback_b_channel_tracking
    * - R8
      - At a 10 us interval the whole-interval acquisition window closes after
        the program must start, so some pulse phases are never seen.
@@ -93,7 +104,8 @@ First review
      - The program starts at a fixed offset S after the tick, and a
        configuration with S + 3,200 above the interval in cycles is refused.
        The acquisition window ends before S (see S4).
-     - pending
+     - ``unit-gref`` acquisition_phases, config_check; ``top-ref``
+       test_acquisition_residual_over_phases
    * - R9
      - With 2 ns receiver jitter at 10 us a 64-bit sum of squares saturates
        in about 15 minutes, and separately scaled hat terms lose 0.5%.
@@ -101,7 +113,8 @@ First review
      - 128-bit sums added in pieces, pairs counted only when all three
        series are valid, one reciprocal per level, results as mantissa and
        exponent.
-     - pending
+     - ``unit-avar`` white_pm_at_10us, aging_at_1s,
+       theory_white_and_random_walk_fm; ``top-stat_allan``
    * - R10
      - The slew loop needs min(R, b) and R - b every cycle (about 2.6 ns at
        the slow corner), and a bound up to INC/2 puts 0.7 ns of error into
@@ -110,7 +123,7 @@ First review
      - The program splits R into n x b plus a remainder, hardware counts n
        down and picks INC from three registered values, and b is capped at
        2^-12 of P.
-     - pending
+     - ``unit-tod`` slews; proofs ``formal/tod``; ``make synth``
    * - R11
      - Coarse dither does not change the code, a sequential fine sweep turns
        table error into a slow disturbance, and a floored drift estimate
@@ -119,21 +132,22 @@ First review
      - Bit-reversed fine codes, no coarse dither, drift with kb fraction
        bits and rounding, live records advanced by half an epoch of drift,
        gains ka = 2 to 3 with kb = 2 ka + 1.
-     - pending
+     - ``unit-lbk`` tracking_target_ka2, tracking_target_ka3; ``top-lbk``
+       test_loopback_residual_500_epochs
    * - R12
      - P x 2^48 is not an integer, so one rate step changes the increment by
        2 or 3 LSB instead of exactly 2^-48.
      - low
      - A mod-12 digit below 2^-48 ns makes P exactly 25 x 2^48 units and a
        rate step exactly 25 units.
-     - pending
+     - ``unit-tod`` rate_accumulation
    * - R13
      - A pulse target in the last 4 ps of a period rounds to code 256 and
        saturates, for up to 8 ps of error.
      - low
      - The cycle is chosen with T(C) <= target + P/512 < T(C+1), so the code
        is 0 to 255 at nominal rate (see S5 for slews).
-     - pending
+     - ``unit-tod`` pulse_positions
 
 Second review
 -------------
@@ -153,7 +167,8 @@ Second review
        unwrap limit.
      - high
      - The residue comes from a modulo-48 counter kept beside C.
-     - pending
+     - ``unit-pm`` exact_phase_across_wrap (the top cannot reach the wrap in
+       simulation)
    * - S2
      - With I = 10 us and T = 0 when UTC is 0.3 s past a second, acquisition
        sees a residual of zero and locks 30,000 intervals off UTC, and no
@@ -162,7 +177,8 @@ Second review
      - A step carries whole seconds, whole intervals and a remainder. Whole
        seconds and intervals move the time, the grid and the pulse targets
        together.
-     - pending
+     - ``unit-tod`` steps; ``top-time``
+       test_step_whole_intervals_utc_past_second
    * - S3
      - With a 16-period latency on one channel and 15 channels each taking
        hits at counts 0 and 8, the merge delivers 30 records while the
@@ -172,7 +188,7 @@ Second review
      - The reorder buffer is as deep as the hold span plus the largest merge
        backlog (4 x N_CH records), with an assertion that it never
        overflows.
-     - pending
+     - ``unit-tsc`` backlog, with the overflow assertion of the bound checker
    * - S4
      - A GNSS pulse that arrives just before the program start S reaches the
        reference unit after the program has started, and counts as early
@@ -181,7 +197,7 @@ Second review
      - high
      - The acquisition window is [tick + S - D - I, tick + S - D), where D
        covers the pipeline latency and the correction's delay.
-     - pending
+     - ``unit-gref`` acquisition_phases
    * - S5
      - During a forward slew at the bound T advances by P(1 + 2^-12) in a
        cycle, so the rounded output code can reach 256 and wrap to 0, and
@@ -189,7 +205,7 @@ Second review
      - medium
      - The rounded code is clamped to 255, an error of at most 0.57 code
        steps.
-     - pending
+     - ``unit-tod`` pulse_clamp_in_slew
    * - S6
      - A pair is counted when the current epoch is valid, but its second
        difference also uses two older samples. A missing GNSS pulse at
@@ -199,4 +215,5 @@ Second review
      - Each sample carries a validity bit, the ring is written at every due
        epoch, and a pair counts only when all three series are valid at all
        three sample times.
-     - pending
+     - ``unit-avar`` invalid_sample_blocks_three_pairs,
+       invalid_epoch_excluded
