@@ -17,14 +17,6 @@ Timing
 - The layout flow (``make pnr``), the equivalence check of a routed netlist
   and the gate-level run from X have not been run.
 
-Formal
-------
-
-- The proof that every table built by ``skd_dnl`` is monotonic is undecided
-  by the solvers as one property (``formal/dnl/dnl_mono.sby``, task
-  ``monotonic``). Range and write order are proven, and monotonicity is
-  checked by assertions in simulation.
-
 Verification
 ------------
 
