@@ -33,18 +33,13 @@ async def test_loop_lock_and_steady_state(dut):
     dut._log.info(f"pulse errors, model {np.round(model[:count], 1).tolist()}")
     failures = run.dac.errors[:]
 
-    # Frames carry the codes of earlier program runs. The testbench's epoch
-    # count and the frame count can differ by a fixed offset, so the
-    # steady-state frames are matched to the model's codes at the best
-    # offset, which must then agree exactly.
-    tail = frames[-STEADY:]
-    offsets = [offset for offset in range(4)
-               if len(run.model.codes) >= STEADY + offset and
-               run.model.codes[len(run.model.codes) - STEADY - offset:
-                               len(run.model.codes) - offset] == tail]
-    dut._log.info(f"DAC frames match the model's codes at offsets {offsets}")
-    if not offsets:
-        failures.append(f"last DAC frames {tail[-4:]}, model codes {run.model.codes[-6:]}")
+    # Frame k carries the code of the program run of epoch k, and the
+    # first ones carry D_base.
+    common = min(len(frames), len(run.model.codes))
+    if common < EPOCHS - 4 or frames[:common] != run.model.codes[:common]:
+        first = next((index for index in range(common) if frames[index] != run.model.codes[index]),
+                     common)
+        failures.append(f"{len(frames)} DAC frames, first difference at frame {first} of {common}")
     if count < STEADY:
         failures.append(f"{len(design)} output pulses, model {len(model)}")
     else:
