@@ -23,6 +23,7 @@ class Ensemble:
         self.x_b_last = None
         self.x_gnss_last = [None, None]
         self.drops = [0, 0]
+        self.dropped = [0, 0]
         self.weights = [1 << 30, 0]
 
     def _weights(self, active, variances):
@@ -80,6 +81,7 @@ class Ensemble:
                     candidates = [0 if eta[0] >= eta[1] else 1]
                 for j in candidates:
                     self.drops[j] = self.drop_epochs
+                    self.dropped[j] += 1
                     active[j] = False
                 weights = self._weights(active, variances)
 

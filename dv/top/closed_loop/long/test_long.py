@@ -52,14 +52,17 @@ async def test_b_frequency_step_with_cap(dut):
     await run.start(epochs + 2)
     await bench.cycles.fall(INTERVAL_CYCLES * epochs + 2000)
     run.model.run(epochs - 2)
-    drops = await bench.read(ENS + 0x064)
+    drops = [await bench.read(ENS + 0x060 + 4 * member) for member in (0, 1)]
     status = await bench.read(ENS + 0x018)
     design, model = run.errors()
     count = min(len(design), len(model))
     difference = float(np.max(np.abs(design[:count] - model[:count]))) if count else float("nan")
-    dut._log.info(f"B drops {drops}, ens status {status:#x}, model drops "
-                  f"{run.model.ensemble.drops}, largest design-model difference {difference:.1f} ps")
+    dut._log.info(f"drops of A and B {drops}, ens status {status:#x}, model drops "
+                  f"{run.model.ensemble.dropped} (counts left {run.model.ensemble.drops}), "
+                  f"largest design-model difference {difference:.1f} ps")
     failures = []
+    if drops != run.model.ensemble.dropped or not drops[1]:
+        failures.append(f"drops of A and B {drops}, model {run.model.ensemble.dropped}")
     if status & 1 << 16:
         failures.append("weight-sum error")
     if not count or not difference <= 10.0:
