@@ -109,9 +109,11 @@ class LoopRun:
                 gnss.pulse(index)
                 noise_ps = self._noise(index)
                 await gnss.write_correction(index, bench.cycles.now() + 1)
-            expected = self.model.epoch(noise_ps / 1e3, pulse)
             await bench.cycles.fall(self.pulse_cycle(index) + 3400)
             seen = await self._observe()
+            # The model's ensemble takes the A-B phase that the block
+            # measured, so that B's edge quantization reaches both alike.
+            expected = self.model.epoch(noise_ps / 1e3, pulse, seen["x_ab"])
             self.records.append((index, seen, expected))
             if seen["mode"] != expected["mode"]:
                 self.failures.append(f"epoch {index}: GNSS mode {seen['mode']}, "
@@ -128,9 +130,15 @@ class LoopRun:
         status = await bench.read(GREF + 0x004)
         residual = signed(await bench.host.read64(GREF + 0x058), 64)
         e_t = signed(await bench.host.read64(PM + 0x028), 64)
+        published = await bench.read(PM + 0x000)
+        x_ab = (bool(published >> 1 & 1), signed(await bench.host.read64(PM + 0x018), 64))
+        weights = [await bench.read(ENS + 0x100 + 32 * j) & 0x7FFFFFFF for j in range(2)]
+        frequencies = [signed(await bench.host.read64(ENS + 0x104 + 32 * j), 64) * 2.0 ** -32
+                       for j in range(2)]
         return {"mode": status & 3, "valid": bool(status >> 2 & 1), "residual": residual,
-                "e_t": e_t, "steps": await bench.read(SRV + 0x44),
-                "slews": await bench.read(SRV + 0x48)}
+                "e_t": e_t, "x_ab": x_ab, "steps": await bench.read(SRV + 0x44),
+                "slews": await bench.read(SRV + 0x48), "weights": weights,
+                "frequencies": frequencies}
 
     # OUTPUT PULSES
     def pulse_errors(self):
@@ -143,10 +151,21 @@ class LoopRun:
             errors[index] = leave_ps - receiver.grid_time(index)
         return errors
 
-    def measured(self):
+    def measured(self, first=0):
         """e_T of the design and of the model (ps) by epoch."""
         return [(index, round(seen["e_t"] / 65.536, 2), round(record["error"] / 65.536, 2))
-                for index, seen, record in self.records]
+                for index, seen, record in self.records if index >= first]
+
+    def frequencies(self, first=0):
+        """f_A and f_B against the ensemble (ps per epoch), design and model."""
+        return [(index, [round(value * 1e3, 4) for value in seen["frequencies"]],
+                 [round(value * 1e3, 4) for value in record["frequencies"]])
+                for index, seen, record in self.records if index >= first]
+
+    def weights(self, first=0):
+        """Weight of A in the design and in the model by epoch."""
+        return [(index, seen["weights"][0], record["weights"][0])
+                for index, seen, record in self.records if index >= first]
 
     def compare_pulses(self, first_epoch, tolerance_ps):
         # A ToD ahead of UTC reaches each target early, so the pulse error

@@ -75,8 +75,10 @@ class LoopModel:
         self.previous = self.in_force
         self.epoch_index += 1
 
-    def epoch(self, noise_ns, pulse=True):
+    def epoch(self, noise_ns, pulse=True, measured_ab=None):
         """One epoch with the receiver noise of its pulse (ns), or none.
+        measured_ab, when given, is the measured A-B phase as (valid, fine
+        units), used in place of the model's own, which has no quantization.
         Returns the record of the epoch."""
         offset = int(round((self.x_t + noise_ns) * FINE)) if pulse else None
         decision = self.reference.epoch(offset, 0 if pulse else None, self.predicted)
@@ -87,9 +89,14 @@ class LoopModel:
 
         # PHASES
         x_ag = int(round((self.phase_a + noise_ns) * FINE)) if valid else 0
-        x_ab = int(round((self.phase_a - self.phase_b) * FINE))
-        flags = 0b111 if valid else 0b100
-        x_bg = x_ag - x_ab if valid else 0
+        if measured_ab is None:
+            ab_valid, x_ab = True, int(round((self.phase_a - self.phase_b) * FINE))
+        else:
+            ab_valid, x_ab = measured_ab
+        flags = (0b001 if valid else 0) | (0b110 if ab_valid else 0)
+        if not (valid and ab_valid):
+            flags &= 0b101
+        x_bg = x_ag - x_ab if flags & 0b010 else 0
 
         # STATISTICS
         self.allan.epoch(x_ag, x_bg, x_ab, flags)
@@ -113,7 +120,8 @@ class LoopModel:
         record = {"epoch": self.epoch_index, "x_t": self.x_t, "mode": mode, "error": error,
                   "valid": valid, "dac": result.dac, "rate": result.rate,
                   "step": result.step, "slew": result.slew, "residual": residual,
-                  "weights": list(self.ensemble.w), "drops": list(self.ensemble.drops)}
+                  "weights": list(self.ensemble.w), "drops": list(self.ensemble.drops),
+                  "frequencies": list(self.ensemble.freq)}
         self.history.append(record)
         self.advance()
         self.in_force = (result.dac, result.rate, step, slew)
