@@ -1,27 +1,43 @@
 # Formal proofs with SymbiYosys: every task of every formal/*/*.sby.
-SBY            ?= sby
-FORMAL_DIR      = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 1800
-FORMAL_FILES   := $(sort $(wildcard formal/*/*.sby))
+SBY              ?= sby
+FORMAL_DIR        = $(BUILD)/formal
+FORMAL_FILES     := $(sort $(wildcard formal/*/*.sby))
+FORMAL_TIMEOUT   ?= 540
+FORMAL_DEADLINE  ?= 600
 
-# Each task runs in its own work folder under build/formal. Only a status of
-# PASS counts. A failure, an undecided proof, an error or a time-out fails
-# the target, which still runs every other task.
-.PHONY: formal
+# Each task is a target of its own, named UNIT.FILE.TASK, so that make -j
+# runs them in parallel. A file without tasks has the task default.
+formal_tasks = $(or $(shell $(SBY) --dumptasks $(1) 2> /dev/null),default)
+FORMAL_TASKS = $(eval FORMAL_TASKS := $(foreach file,$(FORMAL_FILES),\
+    $(foreach task,$(call formal_tasks,$(file)),\
+    $(notdir $(patsubst %/,%,$(dir $(file)))).$(basename $(notdir $(file))).$(task))))$(FORMAL_TASKS)
+FORMAL_JOBS ?= $(words $(FORMAL_TASKS))
 
+.PHONY: formal formal-tasks
+
+# Every task starts at once, because each solver is single-threaded and the
+# short tasks soon leave the cores to the long ones, so the tasks run outside
+# the job slots of an outer make -j. A task gets FORMAL_TIMEOUT seconds, but
+# never more than is left of FORMAL_DEADLINE after the target started. A
+# proof stopped either way is undecided and fails.
 formal:
-	@status=0; \
-	for file in $(FORMAL_FILES); do \
-	    unit=$$(basename $$(dirname $$file)); name=$$(basename $$file .sby); \
-	    tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$$/d;p}' $$file | awk '{print $$1}'); \
-	    for task in $${tasks:-default}; do \
-	        work=$(abspath $(FORMAL_DIR))/$$unit-$$name-$$task; \
-	        rm -rf $$work; mkdir -p $$(dirname $$work); \
-	        (cd $$(dirname $$file) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$work $$(basename $$file) \
-	            $$(test $$task = default || echo $$task)) > $$work.log 2>&1; \
-	        result=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
-	        echo "formal: $$unit/$$name $$task: $${result:-ERROR} (log in $$work.log)"; \
-	        test "$$result" = PASS || status=1; \
-	    done; \
-	done; \
-	exit $$status
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@date +%s > $(FORMAL_DIR)/start
+	-@MAKEFLAGS= $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-tasks BUILD=$(BUILD) \
+	    SBY=$(SBY) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_DEADLINE=$(FORMAL_DEADLINE)
+	@$(PYTHON) dv/results.py formal --dir $(FORMAL_DIR) --known-list $(KNOWN_ISSUES) $(FORMAL_TASKS)
+
+formal-tasks: $(addprefix formal-task-,$(FORMAL_TASKS))
+
+formal-task-%:
+	@set -- $(subst ., ,$*); unit=$$1 name=$$2 task=$$3; \
+	work=$(abspath $(FORMAL_DIR))/$*; result=$(FORMAL_DIR)/$*.result; \
+	left=$$(( $(FORMAL_DEADLINE) - $$(date +%s) + $$(cat $(FORMAL_DIR)/start) )); \
+	limit=$$(( left < $(FORMAL_TIMEOUT) ? left : $(FORMAL_TIMEOUT) )); \
+	if [ $$limit -lt 5 ]; then echo "NOT_STARTED 0 0" > $$result; exit 0; fi; \
+	SECONDS=0; \
+	(cd formal/$$unit && timeout -k 10 $$limit $(SBY) -f -d $$work $$name.sby \
+	    $$(test $$task = default || echo $$task)) > $$work.log 2>&1; rc=$$?; \
+	status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
+	if [ $$rc = 124 -o $$rc = 137 ]; then status=TIMEOUT; fi; \
+	echo "$${status:-ERROR} $$SECONDS $$limit" > $$result

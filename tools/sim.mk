@@ -45,8 +45,9 @@ sim-run:
 	    $(RUN_DIR)/sim.log > $(RUN_DIR)/errors.txt
 
 # VERILATOR
-# The model is split into small files and compiled at -O1, because a large
-# unit otherwise spends minutes in one file at the default -Os.
+# The model is split into small files and compiled at -O1 (-O0 for the code
+# that runs once), because a large unit otherwise spends minutes in one file
+# at the default -Os.
 # Line coverage in Verilator also counts each branch of an if or case, which
 # verilator_coverage reports as branch coverage.
 VERILATOR_FLAGS = --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
@@ -54,25 +55,50 @@ VERILATOR_FLAGS = --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
     --coverage-line --coverage-user -x-assign unique -x-initial unique --output-split 4000 \
     -Wno-fatal \
     -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBDIR) -L$(COCOTB_LIBDIR) -lcocotbvpi_verilator"
+VERILATOR_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Every model compiles the same runtime library, so ccache, where present,
+# keeps one copy of it in build/ccache.
+VERILATOR_CACHE = $(if $(shell command -v ccache),CCACHE_DIR=$(abspath $(BUILD))/ccache OBJCACHE=ccache)
+
+# The coverage runs start from zero (+verilator+rand+reset+0), not from
+# random state. Verilator takes the clock's first rise at time 0 as an edge,
+# before reset has cleared any flop, and the checkers' reset assertions
+# (a_quiet_in_reset) then fire on the drawn values and stop the run. The
+# random start is run by make test.
+
+# Under make coverage (COV_SHARED=1) runs with the same toplevel, sources,
+# parameters and defines share one model in build/cov/models, built once
+# under a lock. The top-level suites all use the same two builds of the top.
+# A run on its own builds its model in its run folder.
+COV_KEY   = $(shell echo '$(TOPLEVEL) $(SIM_SOURCES)' | md5sum | cut -c1-12)
+COV_MODEL = $(if $(COV_SHARED),$(BUILD)/cov/models/$(COV_KEY),$(RUN_DIR))
 
 cov-run:
-	@rm -rf $(RUN_DIR)/results.xml $(RUN_DIR)/sim.rc $(RUN_DIR)/coverage.dat && mkdir -p $(RUN_DIR)
-	@echo "$(RUN_NAME): building for coverage"
-	@if $(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(RUN_DIR)/obj $(SIM_SOURCES) \
-	        $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(RUN_DIR)/build.log 2>&1 && \
-	    $(MAKE) -s -j$(shell nproc) -C $(RUN_DIR)/obj -f Vtop.mk OPT_FAST=-O1 >> $(RUN_DIR)/build.log 2>&1; then \
-	    $(COCOTB_ENV) timeout $(TIMEOUT) $(RUN_DIR)/obj/Vtop +verilator+seed+$(SEED) \
-	        +verilator+rand+reset+2 +verilator+coverage+file+$(RUN_DIR)/coverage.dat \
+	@rm -rf $(RUN_DIR)/results.xml $(RUN_DIR)/sim.rc $(RUN_DIR)/coverage.dat && mkdir -p $(RUN_DIR) $(COV_MODEL)
+	@echo "$(RUN_NAME): building for coverage in $(COV_MODEL)"
+	@if flock $(COV_MODEL)/.lock $(SHELL) -c ' \
+	        test -f $(COV_MODEL)/built && test -n "$(COV_SHARED)" && exit 0; \
+	        rm -rf $(COV_MODEL)/obj $(COV_MODEL)/built; \
+	        SECONDS=0; \
+	        $(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(COV_MODEL)/obj $(SIM_SOURCES) \
+	            $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(COV_MODEL)/build.log 2>&1 && \
+	        $(VERILATOR_CACHE) $(MAKE) -s -j$(shell nproc) -C $(COV_MODEL)/obj -f Vtop.mk $(VERILATOR_OPT) \
+	            >> $(COV_MODEL)/build.log 2>&1 && \
+	        echo "$(RUN_NAME): model built in $$SECONDS s" && touch $(COV_MODEL)/built'; then \
+	    $(COCOTB_ENV) timeout $(TIMEOUT) $(COV_MODEL)/obj/Vtop +verilator+seed+$(SEED) \
+	        +verilator+rand+reset+0 +verilator+coverage+file+$(abspath $(RUN_DIR))/coverage.dat \
 	        > $(RUN_DIR)/sim.log 2>&1; echo $$? > $(RUN_DIR)/sim.rc; \
-	else echo "$(RUN_NAME): build failed, see $(RUN_DIR)/build.log"; fi
+	else echo "$(RUN_NAME): build failed, see $(COV_MODEL)/build.log"; fi
 	@sed -n 's/^\[\([0-9]*\)\] \(%Error: .*\)/\1 \2/p' $(RUN_DIR)/sim.log \
 	    > $(RUN_DIR)/errors.txt 2>/dev/null || true
 
-# Only points in the design's own files count. Checkers, testbench files and
-# macro models are dropped from the merged counts before the report.
+# Only points in the design's own files count, so checkers and testbench
+# files are dropped from the merged counts. The exclusions are applied when
+# the figures are taken.
 coverage-report:
 	@rm -rf $(BUILD)/cov/annotated && mkdir -p $(BUILD)/cov/annotated
+	@test -n "$(wildcard $(BUILD)/cov/*/*/coverage.dat)" || { echo "coverage: no counts"; exit 1; }
 	@verilator_coverage --write $(BUILD)/cov/all.dat $(wildcard $(BUILD)/cov/*/*/coverage.dat)
-	@LC_ALL=C grep -a -e '^#' -e $$'\x01f\x02rtl/' $(BUILD)/cov/all.dat \
-	    | LC_ALL=C grep -a -v $$'\x01f\x02rtl/macros/' > $(BUILD)/cov/merged.dat
+	@LC_ALL=C grep -a -e '^#' -e $$'\x01f\x02rtl/' $(BUILD)/cov/all.dat > $(BUILD)/cov/merged.dat
 	@verilator_coverage --annotate $(BUILD)/cov/annotated $(BUILD)/cov/merged.dat
