@@ -9,7 +9,7 @@ UNIT_SUITES := $(sort $(patsubst dv/unit/%/suite.mk,%,$(wildcard dv/unit/*/suite
 TOP_SUITES  := $(sort $(patsubst dv/top/%/suite.mk,%,$(wildcard dv/top/*/suite.mk)))
 SUITES      := $(addprefix unit-,$(UNIT_SUITES)) $(addprefix top-,$(TOP_SUITES))
 
-.PHONY: help test coverage lint elab mutants suite run-one lint-files FORCE
+.PHONY: help test coverage lint elab formal mutants suite run-one lint-files FORCE
 
 # BUILDS
 DESIGN_TOP    := skd_gnssdo
@@ -30,7 +30,7 @@ LIBRARY_PARAMS_skd_ram_1rw  := DEPTH=4608 WIDTH=80 ADDR_W=13
 LIBRARY_PARAMS_skd_ram_1r1w := DEPTH=300 WIDTH=100 ADDR_W=9
 
 help:
-	@echo "targets: test coverage lint elab mutants unit-NAME top-NAME"
+	@echo "targets: test coverage lint elab formal mutants unit-NAME top-NAME"
 	@echo "suites: $(SUITES)"
 
 # SUITES
@@ -47,11 +47,22 @@ test:
 	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=sim
 	@$(PYTHON) dv/results.py total --dir $(BUILD)/sim $(SUITES)
 
+# The figures are taken over rtl/ less the exclusions, each of which has its
+# reason in the exclusions file. A figure under the target fails the run
+# unless doc/known_issues.rst names it (coverage/lines, coverage/branches).
+COVERAGE_TARGET     := 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.rst
+
 coverage:
-	@rm -rf $(BUILD)/cov/*/*/counts $(BUILD)/cov/*/variants
-	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=cov
-	+@$(MAKE) --no-print-directory coverage-report
-	@$(PYTHON) dv/results.py total --dir $(BUILD)/cov $(SUITES)
+	@rm -rf $(BUILD)/cov/*/*/counts $(BUILD)/cov/*/*/coverage.dat $(BUILD)/cov/*/variants \
+	    $(BUILD)/cov/models
+	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=cov COV_SHARED=1
+	@status=0; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	$(PYTHON) dv/results.py coverage --data $(BUILD)/cov/merged.dat --target $(COVERAGE_TARGET) \
+	    --exclusions $(COVERAGE_EXCLUSIONS) --known-list $(KNOWN_ISSUES) || status=1; \
+	$(PYTHON) dv/results.py total --dir $(BUILD)/cov $(SUITES) || status=1; \
+	exit $$status
 
 # Each row of dv/mutants/mutants.rst is applied to its own copy of the tree.
 mutants:
@@ -106,7 +117,7 @@ FORCE:
 
 run-one: $(MODE)-run
 	@$(PYTHON) dv/results.py run --dir $(RUN_DIR) --name $(RUN_NAME) \
-	    --known "$(KNOWN_FAIL)" --known-list $(KNOWN_ISSUES)
+	    --known "$(KNOWN_FAIL)" --known-list $(KNOWN_ISSUES) $(if $(filter cov,$(MODE)),--build coverage)
 endif
 
 include $(sort $(wildcard tools/*.mk))

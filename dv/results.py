@@ -1,4 +1,6 @@
 import argparse
+import fnmatch
+import re
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
@@ -60,14 +62,18 @@ def run(args):
     listed = Path(args.known_list).read_text() if Path(args.known_list).exists() else ""
     passed = failed = known_failed = 0
     failures = []
+    # In the coverage build a whole run may also be listed, as
+    # coverage/SUITE or coverage/SUITE.VARIANT.
+    build_known = bool(args.build) and any(
+        is_listed(f"{args.build}/{name}", listed) for name in (args.name, args.name.split(".")[0]))
     for test in tests:
-        is_known = "all" in known or test["name"] in known
+        is_known = "all" in known or test["name"] in known or build_known
         label = args.name if "all" in known else test["name"]
         if test["problem"] is None:
             passed += 1
             note = " (listed as a known failure)" if is_known else ""
             print(f"  {args.name} {test['name']}: passed{note}")
-        elif is_known and label in listed:
+        elif is_known and (build_known or label in listed):
             known_failed += 1
             print(f"  {args.name} {test['name']}: known failure: {test['problem']}")
         else:
@@ -112,6 +118,134 @@ def total(args):
     return 1 if failed or not passed else 0
 
 
+def is_listed(name, listed):
+    return re.search(r"(?<![\w/.])" + re.escape(name) + r"(?![\w/.])", listed) is not None
+
+
+def read_listed(path):
+    return Path(path).read_text() if path and Path(path).exists() else ""
+
+
+def formal(args):
+    root = Path(args.dir)
+    listed = read_listed(args.known_list)
+    passed = failed = known_failed = 0
+    for task in args.tasks:
+        unit, name, case = task.split(".", 2)
+        label = f"{unit}/{name}" + ("" if case == "default" else f" {case}")
+        result = root / f"{task}.result"
+        fields = result.read_text().split() if result.exists() else []
+        status = fields[0] if fields else "ERROR"
+        detail = f"{fields[1]} s of {fields[2]} s" if len(fields) == 3 else "no result"
+        if status == "PASS":
+            passed += 1
+            note = " (listed as a known failure)" if is_listed(label, listed) else ""
+            print(f"formal: {label}: PASS ({detail}){note}")
+        elif is_listed(label, listed):
+            known_failed += 1
+            print(f"formal: {label}: known failure: {status} ({detail})")
+        else:
+            failed += 1
+            print(f"formal: {label}: FAILED: {status} ({detail}), log in {root / task}.log")
+    if known_failed:
+        print(f"{known_failed} known failures ran (not counted below)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not passed else 0
+
+
+# A point of the merged counts is one line of the form
+# C '<fields>' COUNT, where each field is \x01KEY\x02VALUE.
+def read_points(path):
+    points = []
+    for line in Path(path).read_bytes().decode("latin-1").splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        if not match:
+            raise ValueError(f"unparsed line in {path}: {line[:80]!r}")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions(path):
+    exclusions = []
+    lines = Path(path).read_text().splitlines()
+    for index, line in enumerate(lines):
+        match = re.match(r"^   \* - ``(.+)``$", line)
+        if match:
+            reason = lines[index + 1].strip() if index + 1 < len(lines) else ""
+            if not reason.startswith("- ") or len(reason) < 12:
+                raise ValueError(f"exclusion {match.group(1)} in {path} has no reason")
+            exclusions.append(match.group(1))
+    return exclusions
+
+
+def excluded(file, line, exclusions):
+    for pattern in exclusions:
+        glob, _, lines = pattern.partition(":")
+        if fnmatch.fnmatch(file, glob):
+            if not lines:
+                return True
+            first, _, last = lines.partition("-")
+            if int(first) <= line <= int(last or first):
+                return True
+    return False
+
+
+def coverage(args):
+    exclusions = read_exclusions(args.exclusions)
+    listed = read_listed(args.known_list)
+    lines = {}
+    arms = {}
+    for fields, count in read_points(args.data):
+        file = fields.get("f", "")
+        if not file.startswith("rtl/"):
+            continue
+        first = int(fields["l"])
+        numbers = []
+        for part in fields.get("S", str(first)).split(","):
+            low, _, high = part.partition("-")
+            numbers += range(int(low), int(high or low) + 1)
+        kind = fields.get("t")
+        if kind == "line":
+            # A line counts as hit only when every point that spans it was
+            # hit in at least one instance.
+            point = (file, first, fields.get("n"), fields.get("o"))
+            for number in numbers:
+                if not excluded(file, number, exclusions):
+                    lines.setdefault((file, number), {}).setdefault(point, 0)
+                    lines[(file, number)][point] += count
+        if kind == "branch" or fields.get("o") == "case":
+            if not excluded(file, first, exclusions):
+                arm = (file, first, fields.get("n"), fields.get("o"))
+                arms[arm] = arms.get(arm, 0) + count
+    line_hit = sum(1 for points in lines.values() if all(points.values()))
+    arm_hit = sum(1 for count in arms.values() if count)
+    status = 0
+    for name, hit, total in (("lines", line_hit, len(lines)), ("branches", arm_hit, len(arms))):
+        label = f"coverage/{name}"
+        figure = 100.0 * hit / total if total else 0.0
+        text = f"{label}: {figure:.1f}% ({hit} of {total}), target {args.target:g}%"
+        if total and figure >= args.target:
+            print(f"{text}: met")
+        elif total and is_listed(label, listed):
+            print(f"{text}: known miss")
+        else:
+            status = 1
+            print(f"{text}: FAILED" + ("" if total else ", no points"))
+    report = Path(args.data).with_name("missed.txt")
+    with report.open("w") as out:
+        for (file, number), points in sorted(lines.items()):
+            if not all(points.values()):
+                out.write(f"{file}:{number}: line\n")
+        for (file, number, column, kind), count in sorted(arms.items(), key=lambda item: item[0][:2]):
+            if not count:
+                out.write(f"{file}:{number}: {kind} arm (column {column})\n")
+    print(f"missed lines and arms in {report}")
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -120,11 +254,21 @@ def main():
     one.add_argument("--name", required=True)
     one.add_argument("--known", default="")
     one.add_argument("--known-list", default="")
+    one.add_argument("--build", default="")
     every = commands.add_parser("total")
     every.add_argument("--dir", required=True)
     every.add_argument("suites", nargs="*")
+    proofs = commands.add_parser("formal")
+    proofs.add_argument("--dir", required=True)
+    proofs.add_argument("--known-list", default="")
+    proofs.add_argument("tasks", nargs="*")
+    counts = commands.add_parser("coverage")
+    counts.add_argument("--data", required=True)
+    counts.add_argument("--exclusions", required=True)
+    counts.add_argument("--known-list", default="")
+    counts.add_argument("--target", type=float, required=True)
     args = parser.parse_args()
-    return run(args) if args.command == "run" else total(args)
+    return {"run": run, "total": total, "formal": formal, "coverage": coverage}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -2,6 +2,7 @@ import os
 import re
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -37,18 +38,35 @@ def run_test(tree, test):
     target, _, testcase = test.partition(":")
     command = ["make", "--no-print-directory", target]
     if testcase:
-        command.append(f"TESTCASE={testcase}")
+        # The filter is a search over module.test, so it is anchored on both
+        # sides to keep test_x from also running test_x_long.
+        command.append(f"TESTCASE=\\.{testcase}\\b")
     with open(tree / "mutant.log", "w") as log:
         subprocess.run(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT)
-    failures = [line for path in sorted((tree / "build/sim").glob(f"{target}/*/failures"))
-                for line in path.read_text().splitlines()]
-    counts = list((tree / "build/sim").glob(f"{target}/*/counts"))
-    if not counts:
+    runs = [path.parent for path in sorted((tree / "build/sim").glob(f"{target}/*/counts"))]
+    if not runs:
         return "not run", "no results"
-    if any(line.startswith("test ") for line in failures):
-        return "killed", next(line for line in failures if line.startswith("test "))
-    if failures:
-        return "not run", failures[0]
+    ran = set()
+    kill = problem = None
+    for run in runs:
+        failures = (run / "failures").read_text().splitlines()
+        results = run / "results.xml"
+        names = ({case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")}
+                 if results.exists() else set())
+        # A variant whose test module lacks the named case runs nothing.
+        if testcase and not names and failures == ["run: no test ran"]:
+            continue
+        ran |= names
+        kill = kill or next((line for line in failures if line.startswith("test ")), None)
+        problem = problem or next((line for line in failures if not line.startswith("test ")), None)
+    if kill:
+        return "killed", kill
+    if problem:
+        return "not run", problem
+    if testcase and testcase not in ran:
+        return "not run", f"no test named {testcase} ran"
+    if not ran:
+        return "not run", "no test ran"
     return "passed", ""
 
 
@@ -58,23 +76,23 @@ def main():
         print("no mutants in dv/mutants/mutants.rst")
         return 1
 
+    waived = set(re.findall(r"^   \* - (M\d+)$", WAIVERS.read_text(), re.MULTILINE))
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} waivers, at most {MAX_WAIVED} are allowed")
+        return 1
+
     # The unmutated tree must pass each test, or a failure proves nothing.
+    # Baselines and rows share one pool, so that a row does not wait for the
+    # slowest baseline. A row whose baseline fails is then reported as not run.
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1))
     tests = sorted({row["test"] for row in rows})
 
     def run_baseline(test):
         tree = WORK / ("baseline-" + test.replace(":", "-"))
         copy_tree(tree)
-        return run_test(tree, test)[0] == "passed"
-
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(zip(tests, pool.map(run_baseline, tests)))
-    for test in tests:
-        print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS'}")
+        return run_test(tree, test)
 
     def run_row(row):
-        if not baseline[row["test"]]:
-            return "not run", "baseline fails"
         tree = WORK / row["name"]
         copy_tree(tree)
         path, line = row["place"].rsplit(":", 1)
@@ -92,13 +110,19 @@ def main():
             return ("survived" if status == "passed" else status), detail
         return "not run", "line gone"
 
-    waived = set(re.findall(r"^   \* - (M\d+)$", WAIVERS.read_text(), re.MULTILINE))
-    if len(waived) > MAX_WAIVED:
-        print(f"{len(waived)} waivers, at most {MAX_WAIVED} are allowed")
-        return 1
-    tally = {"killed": 0, "survived": 0, "waived": 0, "not run": 0}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(run_row, rows))
+        baseline_runs = {test: pool.submit(run_baseline, test) for test in tests}
+        row_runs = [pool.submit(run_row, row) for row in rows]
+        baseline_outcomes = {test: run.result() for test, run in baseline_runs.items()}
+        outcomes = [run.result() for run in row_runs]
+    baseline = {test: baseline_outcomes[test][0] == "passed" for test in tests}
+    for test in tests:
+        status, detail = baseline_outcomes[test]
+        print(f"baseline {test}: " + ("passes" if baseline[test] else f"FAILS ({status}: {detail})"))
+    outcomes = [outcome if baseline[row["test"]] else ("not run", "baseline fails")
+                for row, outcome in zip(rows, outcomes)]
+
+    tally = {"killed": 0, "survived": 0, "waived": 0, "not run": 0}
     for row, (status, detail) in zip(rows, outcomes):
         if status == "survived" and row["name"] in waived:
             status, detail = "waived", "equivalent, see waivers.rst"
