@@ -38,14 +38,14 @@ Status bits
 
 Each bit sets on its event and clears when a 1 is written to it. An event
 in the cycle of the write sets the bit again. None of them sets in correct
-operation.
+operation, except LATE after a latency load on an enabled channel.
 
 ======== ============ =====================================================
 bit      name         event
 ======== ============ =====================================================
 0        OVERFLOW     a record arrived at a full reorder buffer
-1        LATE         a corrected record arrived with a key before the watermark
+1        LATE         a corrected record arrived before the watermark
 2        STRAY        a record tagged in a gate arrived with no undecided gate open
-3        FLIGHT       more than 32 records were between the merge and ``s_corr``
+3        FLIGHT       more than 32 records were between the merge and the reorder buffer
 4        GROUP        the group FIFO refused a group
 ======== ============ =====================================================

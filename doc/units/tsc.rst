@@ -26,8 +26,9 @@ tagged CAL when ``cal_active[ch]`` is high in that same cycle.
   ``DROP`` counter, and ``capture_drop`` pulses once in cycle s+2 for every
   cycle s that had one or more drops.
 - Every cycle with accepted hits adds one group {C, hit vector} to the group
-  FIFO, which is deep enough (the next power of two at or above 4 x N_CH)
-  that it never refuses one.
+  FIFO of 4 x N_CH entries (72 in the large build). Every group in it holds
+  at least one code that has not yet left the merge, and at most 4 x N_CH
+  codes are held, so the FIFO never refuses a group.
 
 Merge and stamp
 ---------------
@@ -67,12 +68,35 @@ time modulo 2^16 ns in units of 2^-16 ns:
     key = ((ns + 512 x ((sec x 101) mod 128)) mod 2^16) x 2^16 + frac
 
 Since 10^9 mod 2^16 = 101 x 512, the key runs on without a jump across a
-second boundary. Two keys a and b compare as "a at or before b" when
-(b - a) mod 2^32 is below 2^31. This is exact while every key held and the
-watermark lie within 32.768 us of each other. In operation they lie within
-a few hundred nanoseconds (the hold span plus the age of a backlog). The
-checker asserts that every arriving key lies at or after the watermark and
-less than 2^30 units (16.4 us) past it.
+second boundary. Within one step generation (see below) two keys a and b
+compare as "a at or before b" when (b - a) mod 2^32 is below 2^31. This is
+exact while every key held and the watermark lie within 32.768 us of each
+other. In operation they lie within a few hundred nanoseconds (the hold span
+plus the age of a backlog). The checker asserts that every key placed in the
+buffer of the watermark's generation lies less than 2^30 units (16.4 us)
+past the watermark.
+
+Step generations
+----------------
+
+A forward step of the time of day moves the key by the step modulo 2^16 ns,
+which can put the records after it ahead of earlier ones. Every record
+therefore carries a 2-bit step generation, and order is taken on the pair
+{generation, key}:
+
+- ``time_step`` pulses in the cycle C of a step (``step_done`` of
+  ``skd_tod``). The generation counter (0 after reset) then counts up by
+  one. A record whose coarse count is at or after C + 7 belongs to the new
+  generation, an earlier one to the previous generation. T(C+7) is the first
+  stepped time.
+- A record of a generation one ahead (modulo 4) is ordered after every record
+  of the older one. Within a generation the key compare above holds.
+- The coarse count is compared with C + 7 for 1,024 cycles after the pulse.
+  After that every record is of the current generation. Steps must therefore
+  come at least 1,024 cycles apart (they come at ticks, at least 10 us
+  apart), and at most two generations meet in the unit.
+- The loopback gate end belongs to the generation in force when
+  ``gate_active`` rose.
 
 Watermark
 ---------
@@ -90,22 +114,36 @@ We call this bound the floor and take it, each cycle, from the first of:
 #. T(n - 3) from ``tod_time`` three cycles back, when nothing is pending
    (a strobe in cycle n can have C = n - 3 at the lowest).
 
-A corrected time is at least T(C) - P_f - latency, so the watermark is
+The floor carries the generation of the record or time it was taken from.
+A corrected time is at least T(C) - P_f - latency, so the bound is
 
-    W = floor - P_f - 4 P_f - lat_max
+    B = floor - P_f - 4 P_f - lat_max
 
-where the 4 P_f term is the largest loopback gate. W lags the floor by two
-cycles (one subtraction per stage), which only holds records longer.
+where the 4 P_f term is the largest loopback gate, in the floor's
+generation. The watermark W takes B when B lies at or after W, and keeps its
+value otherwise, so it never moves back. A rise of ``lat_max`` therefore
+holds W until the bound catches up. W lags the floor by three cycles (one
+subtraction or compare per stage), which only holds records longer. In the
+first eight cycles after reset W takes B unconditionally while the pipeline
+fills.
 
 Reorder buffer
 --------------
 
-The buffer is a row of cells sorted on the key. An arriving record is
-broadcast to every cell, each cell compares it with its own key, and the
-record is placed behind every record at or before it, so records of equal
-key keep their arrival order. In the same cycle the head leaves when its key
-is at or before W and it is not an undecided loopback candidate. One record
-enters and one leaves per cycle at most.
+A corrected record is first compared with W. A record at or after W keeps
+its {generation, key}. A record before W is LATE and takes W as its key, so
+it leaves at once, behind every record already due and in arrival order with
+other late records. It may leave ahead of an earlier record that is still
+held.
+
+The buffer is a row of cells sorted on {generation, key}. The record is
+placed in the cycle after the compare. It is broadcast to every cell, each
+cell compares it with its own key, and the record is placed behind every
+record at or before it, so records of equal key keep their arrival order.
+The head leaves when it was at or before W of the previous cycle and it is
+not an undecided loopback candidate. The head leaves one cycle later than a
+compare with the current W would allow. One record enters and one leaves per
+cycle at most.
 
 - Depth is HOLD_CYCLES + 4 x N_CH with HOLD_CYCLES = 40 (112 cells in the
   large build, 64 in the small). A record waits for the watermark at most
@@ -117,11 +155,12 @@ enters and one leaves per cycle at most.
 - If a record ever arrives at a full buffer, the head leaves at once and
   the sticky ``OVERFLOW`` bit sets. Nothing is lost, but order may break.
   This must never happen, and the checker asserts it.
-- A record that arrives with a key before W sets the sticky ``LATE`` bit.
-  It is sorted like any other, so it usually leaves at once and out of
-  order. This can only come from a fault upstream.
-- Corrected records are taken one cycle after ``s_corr_valid``. The unit
-  ignores them in reset and in the cycle after it.
+- A late record sets the sticky ``LATE`` bit. It comes from a host load
+  that raises a latency while the channel is enabled, or from a fault
+  upstream. Nothing is lost.
+- Corrected records are compared with W one cycle after ``s_corr_valid`` and
+  placed in the buffer one cycle later. The unit ignores them in reset and
+  in the cycle after it.
 
 Loopback decision
 -----------------
@@ -194,18 +233,14 @@ counts, the write wins.
 Limitations
 -----------
 
-- A ToD step while records are held moves their keys by the step modulo
-  2^16 ns. Order holds across a step below 32 us, but a step of whole
-  seconds can put the records after it ahead of earlier ones, and can hold
-  the buffer until it overflows. Steps are taken at ticks, usually with no
-  live traffic (the UTC step after reset).
-- ``lat_max`` enters the watermark with a delay. An increase of more than
-  4 P_f while records are in flight can let a record arrive behind W
-  (``LATE``). Large latency changes should be made while the channel is
-  disabled.
-- The in-flight FIFO holds 32 records, so the stamp to corrected latency of
-  ``skd_dnl`` and ``skd_lbk`` together must stay below 31 cycles (checked by
-  assertion and by the ``FLIGHT`` status bit).
+- ``lat_max`` enters the bound with a delay, and W holds when it rises. A
+  rise of more than 4 P_f while records of the channel are in flight makes
+  them LATE (released at once, out of time order against records still
+  held). Large latency loads should be made while the channel is disabled.
+- The in-flight FIFO holds 32 records from the merge until the record is
+  placed in the buffer, so the stamp to corrected latency of ``skd_dnl`` and
+  ``skd_lbk`` together must stay below 30 cycles (checked by assertion and by
+  the ``FLIGHT`` status bit).
 
 Verification
 ------------
@@ -218,7 +253,13 @@ testbench drives the stamp bus back into the corrected bus through linear
 tables and fixed latencies, and a Python model written from this page
 predicts merge order and timing, drops, stream contents, routing, decisions
 and B's epoch records. The stream is checked for non-decreasing time.
+Test ``step_in_flight`` applies two steps of whole seconds and a remainder
+(each moving the key back by more than 2^15 ns) with records of every
+channel in flight, and test ``latency_rise`` raises one channel's latency by
+16 periods with records in flight and checks that W holds, that LATE is set
+and that nothing is lost.
 
 The formal harnesses in ``formal/tsc`` check capture and merge at 3
-channels, and the reorder buffer at 4 cells with 6-bit keys. Their
+channels, and the reorder buffer at 4 cells with 6-bit keys in a single
+generation. Their
 properties, assumptions and results are listed in formal/tsc/README.rst.

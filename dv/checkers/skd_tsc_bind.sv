@@ -12,6 +12,7 @@ bind skd_tsc skd_tsc_checker #(
     .accept_cal     (u_capture.in_cal_reg),
     .accept_coarse  (u_capture.in_coarse_reg),
     .group_overflow (group_overflow),
+    .group_level    (8'(u_capture.group_level)),
     .flight_overflow(flight_overflow),
     .emit_valid     (emit_valid),
     .hist_rd_en     (hist_rd_en),
@@ -22,6 +23,11 @@ bind skd_tsc skd_tsc_checker #(
     .stamp_cal      (m_stamp_cal),
     .stamp_coarse   (m_stamp_coarse),
     .watermark      (watermark),
+    .arrive         (arrive_reg),
+    .arrive_key     (arrive_key_reg),
+    .place          (place_reg),
+    .place_key      (place_key_reg),
+    .late           (late_reg),
     .route_valid    (u_route.cmp_valid_reg),
     .route_sample   (u_route.cmp_sample_reg),
     .route_decision (u_route.cmp_decision_reg),
@@ -41,6 +47,7 @@ bind skd_tsc skd_tsc_checker #(
 
 bind skd_tsc_reorder skd_tsc_reorder_checker #(
     .DEPTH   (DEPTH),
+    .GEN_W   (GEN_W),
     .KEY_W   (KEY_W),
     .CELL_W  (CELL_W),
     .LEVEL_W (LEVEL_W),
@@ -64,5 +71,5 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
     .m_valid      (m_valid),
     .m_key        (m_key),
     .m_sample     (m_sample),
-    .head_due     (head_due)
+    .head_due_reg (head_due_reg)
 );

@@ -7,15 +7,16 @@ module skd_tsc_checker #(
     input logic [31:0] coarse_count,
 
     // CAPTURE AND MERGE
-    input logic [N_CH-1:0] accepted,
-    input logic [N_CH-1:0] code_valid,
-    input logic [N_CH-1:0] code_pop,
+    input logic [  N_CH-1:0] accepted,
+    input logic [  N_CH-1:0] code_valid,
+    input logic [  N_CH-1:0] code_pop,
     input logic [N_CH*8-1:0] accept_code,
-    input logic [N_CH-1:0]   accept_cal,
-    input logic [31:0]       accept_coarse,
-    input logic            group_overflow,
-    input logic            flight_overflow,
-    input logic            emit_valid,
+    input logic [  N_CH-1:0] accept_cal,
+    input logic [      31:0] accept_coarse,
+    input logic              group_overflow,
+    input logic [       7:0] group_level,
+    input logic              flight_overflow,
+    input logic              emit_valid,
 
     // HISTORY AND STAMP
     input logic        hist_rd_en,
@@ -26,8 +27,13 @@ module skd_tsc_checker #(
     input logic        stamp_cal,
     input logic [31:0] stamp_coarse,
 
-    // WATERMARK
-    input logic [31:0] watermark,
+    // WATERMARK AND LATE ARRIVALS
+    input logic [33:0] watermark,
+    input logic        arrive,
+    input logic [33:0] arrive_key,
+    input logic        place,
+    input logic [33:0] place_key,
+    input logic        late,
 
     // ROUTING
     input logic route_valid,
@@ -54,7 +60,7 @@ module skd_tsc_checker #(
   localparam HIST_DEPTH = 128;
 
   // RECORD ACCOUNTING
-  int held;
+  int          held;
   logic [31:0] last_coarse;
   logic [ 4:0] last_channel;
   logic        last_seen;
@@ -88,7 +94,7 @@ module skd_tsc_checker #(
   // every stamped record must be the oldest one of its channel.
   localparam SHADOW_W = 41;
   localparam MERGE_WAIT_MAX = CODE_DEPTH * N_CH + 8;
-  logic [SHADOW_W-1:0] shadow      [N_CH][CODE_DEPTH + 2];
+  logic [SHADOW_W-1:0] shadow      [N_CH] [CODE_DEPTH + 2];
   int                  shadow_head [N_CH];
   int                  shadow_count[N_CH];
   int                  waited      [N_CH];
@@ -98,8 +104,7 @@ module skd_tsc_checker #(
   assign stamp_word = {stamp_coarse, stamp_cal, stamp_code};
   always_comb begin
     stamp_known = stamp_channel < N_CH && shadow_count[stamp_channel] > 0;
-    stamp_match = stamp_known
-               && shadow[stamp_channel][shadow_head[stamp_channel]] == stamp_word;
+    stamp_match = stamp_known && shadow[stamp_channel][shadow_head[stamp_channel]] == stamp_word;
   end
 
   localparam RING = CODE_DEPTH + 2;
@@ -119,8 +124,9 @@ module skd_tsc_checker #(
         waited[ch]       <= 0;
       end else begin
         if (accepted[ch]) begin
-          shadow[ch][(shadow_head[ch] + shadow_count[ch]) % RING] <=
-              {accept_coarse, accept_cal[ch], accept_code[ch*8+:8]};
+          shadow[ch][(shadow_head[ch]+shadow_count[ch])%RING] <= {
+            accept_coarse, accept_cal[ch], accept_code[ch*8+:8]
+          };
         end
         if (stamp_valid && stamp_channel == ch && shadow_count[ch] > 0) begin
           shadow_head[ch] <= (shadow_head[ch] + 1) % RING;
@@ -134,45 +140,60 @@ module skd_tsc_checker #(
 
   // Stamped records trail their pops by one cycle, so the shadow is checked
   // when the stamp appears and every held hit must be popped in time.
-  a_stamp_is_oldest_hit: assert property (
-      @(posedge clk) disable iff (rst) stamp_valid |-> stamp_match);
-  a_merge_progress: assert property (
-      @(posedge clk) disable iff (rst) merge_wait < MERGE_WAIT_MAX);
+  a_stamp_is_oldest_hit :
+  assert property (@(posedge clk) disable iff (rst) stamp_valid |-> stamp_match);
+  a_merge_progress :
+  assert property (@(posedge clk) disable iff (rst) merge_wait < MERGE_WAIT_MAX);
 
   // CAPTURE
-  a_group_fifo_never_full: assert property (
-      @(posedge clk) disable iff (rst) !group_overflow);
-  a_flight_fifo_never_full: assert property (
-      @(posedge clk) disable iff (rst) !flight_overflow);
-  a_pop_one_channel: assert property (
-      @(posedge clk) disable iff (rst) $onehot0(code_pop));
-  a_pop_only_held_code: assert property (
-      @(posedge clk) disable iff (rst) (code_pop & ~code_valid) == '0);
-  a_merge_holds_at_most_four_per_channel: assert property (
-      @(posedge clk) disable iff (rst) held >= 0 && held <= CODE_DEPTH * N_CH);
+  a_group_fifo_never_full :
+  assert property (@(posedge clk) disable iff (rst) !group_overflow);
+  // Each group in the FIFO holds at least one code not yet merged.
+  a_group_level_within_codes :
+  assert property (@(posedge clk) disable iff (rst) int'(group_level) <= held);
+  a_flight_fifo_never_full :
+  assert property (@(posedge clk) disable iff (rst) !flight_overflow);
+  a_pop_one_channel :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(code_pop));
+  a_pop_only_held_code :
+  assert property (@(posedge clk) disable iff (rst) (code_pop & ~code_valid) == '0);
+  a_merge_holds_at_most_four_per_channel :
+  assert property (@(posedge clk) disable iff (rst) held >= 0 && held <= CODE_DEPTH * N_CH);
 
   // MERGE ORDER: (coarse, channel) strictly increasing
-  a_merge_order: assert property (
+  a_merge_order :
+  assert property (
       @(posedge clk) disable iff (rst)
       stamp_valid && last_seen |->
       !stamp_step[31] && (stamp_step != 0 || stamp_channel > last_channel));
 
   // HISTORY
-  a_history_read_age: assert property (
+  a_history_read_age :
+  assert property (
       @(posedge clk) disable iff (rst)
       hist_rd_en |-> (coarse_count - hist_coarse) >= 1 &&
                      (coarse_count - hist_coarse) <= HIST_READ_MAX);
-  a_stamp_younger_than_history: assert property (
+  a_stamp_younger_than_history :
+  assert property (
       @(posedge clk) disable iff (rst)
       stamp_valid |-> (coarse_count - stamp_coarse) < HIST_DEPTH);
 
   // WATERMARK NEVER MOVES BACK
+  // Order of {generation, key}: a generation one step ahead modulo 4 comes
+  // after every key of the older one.
+  function automatic logic at_or_before(logic [33:0] a, logic [33:0] b);
+    logic [31:0] difference;
+    logic [ 1:0] gen_ahead;
+    difference = b[31:0] - a[31:0];
+    gen_ahead  = b[33:32] - a[33:32];
+    return gen_ahead == 2'd0 ? !difference[31] : !gen_ahead[1];
+  endfunction
+
   // The watermark pipeline fills in the first cycles after reset, where it
   // moves from its reset value to the time of day of the bench.
-  localparam WATERMARK_FILL = 8;
-  logic [31:0] watermark_before;
+  localparam WATERMARK_FILL = 10;
+  logic [33:0] watermark_before;
   logic        watermark_seen;
-  logic [31:0] watermark_step;
   int          since_reset;
   always_ff @(posedge clk) begin
     watermark_before <= watermark;
@@ -180,28 +201,48 @@ module skd_tsc_checker #(
     else if (since_reset < WATERMARK_FILL) since_reset <= since_reset + 1;
   end
   assign watermark_seen = (since_reset == WATERMARK_FILL);
-  assign watermark_step = watermark - watermark_before;
-  a_watermark_monotonic: assert property (
-      @(posedge clk) disable iff (rst) watermark_seen |-> !watermark_step[31]);
+  a_watermark_monotonic :
+  assert property (@(posedge clk) disable iff (rst) watermark_seen |-> at_or_before(
+      watermark_before, watermark
+  ));
+  a_generations_adjacent :
+  assert property (
+      @(posedge clk) disable iff (rst)
+      watermark_seen && arrive |-> arrive_key[33:32] - watermark[33:32] != 2'd2);
+
+  // LATE ARRIVALS: counted, and placed at the watermark
+  a_late_flagged :
+  assert property (@(posedge clk) disable iff (rst) arrive |=> late == !at_or_before(
+      watermark_before, $past(arrive_key)
+  ));
+  a_late_only_on_arrival :
+  assert property (@(posedge clk) disable iff (rst) late |-> place);
+  a_place_at_or_after_watermark :
+  assert property (@(posedge clk) disable iff (rst) watermark_seen && place |-> at_or_before(
+      watermark_before, place_key
+  ));
 
   // ROUTING: every released record goes somewhere, a sample only to lbk
-  a_record_routed: assert property (
+  a_record_routed :
+  assert property (
       @(posedge clk) disable iff (rst)
       route_valid |-> route_sample || to_rec || to_hit || to_gnss || to_bedge || to_discard);
-  a_sample_alone: assert property (
+  a_sample_alone :
+  assert property (
       @(posedge clk) disable iff (rst)
       route_valid && route_sample |-> !(to_rec || to_hit || to_gnss || to_bedge || to_discard));
-  a_one_decision_at_a_time: assert property (
+  a_one_decision_at_a_time :
+  assert property (
       @(posedge clk) disable iff (rst) !(route_valid && route_sample && route_decision));
-  a_one_bedge_per_epoch: assert property (
-      @(posedge clk) disable iff (rst) bedge_valid |-> !bedge_seen);
+  a_one_bedge_per_epoch :
+  assert property (@(posedge clk) disable iff (rst) bedge_valid |-> !bedge_seen);
 
   // HOST REGISTERS
-  a_ack_next_cycle: assert property (
-      @(posedge clk) disable iff (rst) reg_req && reg_settled |=> reg_ack);
-  a_ack_only_after_request: assert property (
-      @(posedge clk) disable iff (rst) reg_ack |-> $past(reg_req));
-  a_rdata_zero_when_idle: assert property (
-      @(posedge clk) disable iff (rst) !reg_ack |-> reg_rdata == '0 && !reg_err);
+  a_ack_next_cycle :
+  assert property (@(posedge clk) disable iff (rst) reg_req && reg_settled |=> reg_ack);
+  a_ack_only_after_request :
+  assert property (@(posedge clk) disable iff (rst) reg_ack |-> $past(reg_req));
+  a_rdata_zero_when_idle :
+  assert property (@(posedge clk) disable iff (rst) !reg_ack |-> reg_rdata == '0 && !reg_err);
 
 endmodule

@@ -27,31 +27,32 @@ module skd_tsc_merge_formal (
   logic [31:0] coarse_count;
   always_ff @(posedge clk) coarse_count <= rst ? 32'd0 : coarse_count + 32'd1;
 
-  logic                group_valid;
-  logic                group_ready;
-  logic [        31:0] group_coarse;
-  logic [    N_CH-1:0] group_hits;
+  logic                    group_valid;
+  logic                    group_ready;
+  logic [            31:0] group_coarse;
+  logic [        N_CH-1:0] group_hits;
   logic [N_CH*ENTRY_W-1:0] code_head;
-  logic [    N_CH-1:0] code_pop;
-  logic [    N_CH-1:0] drop;
-  logic                capture_busy;
-  logic                group_overflow;
-  logic                hist_rd_en;
-  logic [         6:0] hist_rd_addr;
-  logic                stamp_valid;
-  logic [         4:0] stamp_channel;
-  logic [         7:0] stamp_code;
-  logic                stamp_cal;
-  logic [        31:0] stamp_coarse;
-  logic [        93:0] stamp_time;
-  logic                emit_valid;
-  logic [        93:0] emit_time;
-  logic                merge_busy;
+  logic [        N_CH-1:0] code_pop;
+  logic [        N_CH-1:0] drop;
+  logic                    capture_busy;
+  logic                    group_overflow;
+  logic                    hist_rd_en;
+  logic [             6:0] hist_rd_addr;
+  logic                    stamp_valid;
+  logic [             4:0] stamp_channel;
+  logic [             7:0] stamp_code;
+  logic                    stamp_cal;
+  logic [            31:0] stamp_coarse;
+  logic [            93:0] stamp_time;
+  logic                    emit_valid;
+  logic [            93:0] emit_time;
+  logic [            31:0] emit_coarse;
+  logic                    merge_busy;
 
   skd_tsc_capture #(
       .N_CH       (N_CH),
       .CODE_DEPTH (2),
-      .GROUP_DEPTH(8)
+      .GROUP_DEPTH(6)
   ) u_capture (
       .clk           (clk),
       .rst           (rst),
@@ -93,6 +94,7 @@ module skd_tsc_merge_formal (
       .m_stamp_time   (stamp_time),
       .emit_valid     (emit_valid),
       .emit_time      (emit_time),
+      .emit_coarse    (emit_coarse),
       .busy           (merge_busy)
   );
 
@@ -118,13 +120,13 @@ module skd_tsc_merge_formal (
     watch_channel_before <= watch_channel;
     watch_coarse_before  <= watch_coarse;
   end
-  logic [ 7:0] watch_code;
-  logic        watch_cal;
-  logic        watch_in;
-  logic [ 1:0] watch_out;
-  logic [ 7:0] watch_age;
-  logic        watch_accept;
-  logic        watch_stamp;
+  logic [7:0] watch_code;
+  logic       watch_cal;
+  logic       watch_in;
+  logic [1:0] watch_out;
+  logic [7:0] watch_age;
+  logic       watch_accept;
+  logic       watch_stamp;
 
   assign watch_accept = !rst && |(u_capture.accepted & (3'b001 << watch_channel))
                      && u_capture.in_coarse_reg == watch_coarse;
@@ -138,11 +140,11 @@ module skd_tsc_merge_formal (
       watch_age <= 8'd0;
     end else begin
       if (watch_accept) begin
-        watch_in   <= 1'b1;
+        watch_in <= 1'b1;
         watch_code <= watch_channel == 2'd0 ? u_capture.in_code_reg[7:0]
                     : watch_channel == 2'd1 ? u_capture.in_code_reg[15:8]
                     : u_capture.in_code_reg[23:16];
-        watch_cal  <= |(u_capture.in_cal_reg & (3'b001 << watch_channel));
+        watch_cal <= |(u_capture.in_cal_reg & (3'b001 << watch_channel));
       end
       if (watch_stamp) watch_out <= watch_out + 2'd1;
       if (watch_in && watch_age != 8'hFF) watch_age <= watch_age + 8'd1;
@@ -151,7 +153,8 @@ module skd_tsc_merge_formal (
 
   always_comb begin
     assume (watch_channel < N_CH);
-    if (!first) assume (watch_channel == watch_channel_before && watch_coarse == watch_coarse_before);
+    if (!first)
+      assume (watch_channel == watch_channel_before && watch_coarse == watch_coarse_before);
     if (!rst) begin
       // merge order
       if (stamp_valid && seen) begin

@@ -12,11 +12,13 @@ module skd_tsc_reorder_formal (
 
   localparam DEPTH = 4;
   localparam KEY_W = 6;
-  localparam LEAD = 8;          // arrivals lie within this of the watermark
-  localparam STEP = 2;          // largest watermark step per cycle
-  localparam GATE = 4;          // a gated record lies this close to the gate end
-  localparam RELEASE_BOUND = DEPTH + 2;
-  localparam CELL_W = KEY_W + 1 + 3;
+  localparam LEAD = 8;  // arrivals lie within this of the watermark
+  localparam STEP = 2;  // largest watermark step per cycle
+  localparam GATE = 4;  // a gated record lies this close to the gate end
+  localparam RELEASE_BOUND = DEPTH + 3;
+  localparam GEN_W = 2;
+  localparam ORDER_W = GEN_W + KEY_W;
+  localparam CELL_W = ORDER_W + 1 + 3;
 
   // Reset in the first cycle only; reset in traffic is left to simulation.
   logic first = 1'b1;
@@ -25,7 +27,7 @@ module skd_tsc_reorder_formal (
   assign rst = first;
 
   logic       m_valid;
-  logic [5:0] m_key;
+  logic [7:0] m_key;
   logic       m_payload;
   logic       m_sample;
   logic       m_collide;
@@ -33,23 +35,23 @@ module skd_tsc_reorder_formal (
   logic [1:0] decision_kind;
   logic [2:0] level;
   logic       overflow;
-  logic       late;
   logic       stray;
 
   skd_tsc_reorder #(
       .DEPTH    (DEPTH),
+      .GEN_W    (GEN_W),
       .KEY_W    (KEY_W),
       .PAYLOAD_W(1)
   ) u_reorder (
       .clk           (clk),
       .rst           (rst),
       .s_valid       (s_valid),
-      .s_key         (s_key),
+      .s_key         ({2'b00, s_key}),
       .s_payload     (s_watch),
       .s_gate        (s_gate),
-      .watermark     (watermark),
+      .watermark     ({2'b00, watermark}),
       .gate_active   (gate_active),
-      .gate_end_key  (gate_end_key),
+      .gate_end_key  ({2'b00, gate_end_key}),
       .m_valid       (m_valid),
       .m_key         (m_key),
       .m_payload     (m_payload),
@@ -59,7 +61,6 @@ module skd_tsc_reorder_formal (
       .decision_kind (decision_kind),
       .level         (level),
       .overflow      (overflow),
-      .late          (late),
       .stray         (stray)
   );
 
@@ -76,7 +77,8 @@ module skd_tsc_reorder_formal (
     gate_before      <= gate_active;
   end
   assign gate_lead = gate_end_key - s_key;
-  assign lead = s_key - watermark;
+  // Arrivals are placed against the watermark of the cycle before.
+  assign lead = s_key - watermark_before;
   assign step = watermark - watermark_before;
 
   // WATCHED RECORD (the one arrival with the payload bit set)
@@ -92,12 +94,12 @@ module skd_tsc_reorder_formal (
   logic [2:0] since_last;
 
   assign watch_arrive = !rst && s_valid && s_watch;
-  assign watch_pop = !rst && u_reorder.pop && u_reorder.cells[KEY_W];
+  assign watch_pop = !rst && u_reorder.pop && u_reorder.cells[ORDER_W];
 
   always_comb begin
     watch_cells = 3'd0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (u_reorder.valid_reg[i] && u_reorder.cells[i*CELL_W+KEY_W]) begin
+      if (u_reorder.valid_reg[i] && u_reorder.cells[i*CELL_W+ORDER_W]) begin
         watch_cells = watch_cells + 3'd1;
       end
     end
@@ -111,10 +113,10 @@ module skd_tsc_reorder_formal (
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      watch_in  <= 1'b0;
-      watch_out <= 1'b0;
-      watch_due <= 4'd0;
-      last_seen <= 1'b0;
+      watch_in   <= 1'b0;
+      watch_out  <= 1'b0;
+      watch_due  <= 4'd0;
+      last_seen  <= 1'b0;
       since_last <= 3'd0;
     end else begin
       if (!m_valid && since_last != 3'd7) since_last <= since_last + 3'd1;
@@ -127,7 +129,7 @@ module skd_tsc_reorder_formal (
         watch_due <= watch_due + 4'd1;
       if (m_valid) begin
         last_seen  <= 1'b1;
-        last_key   <= m_key;
+        last_key   <= m_key[KEY_W-1:0];
         since_last <= 3'd0;
       end
     end
@@ -154,8 +156,9 @@ module skd_tsc_reorder_formal (
       if (m_valid && last_seen && since_last != 3'd7) assert (at_or_before(last_key, m_key));
       assert (!overflow);
       // nothing lost, nothing doubled, key kept
-      if (watch_in && !watch_out) assert (watch_cells == 3'd1);
-      else assert (watch_cells == 3'd0);
+      if (watch_in && !watch_out)
+        assert (watch_cells == 3'd1);
+        else assert (watch_cells == 3'd0);
       if (watch_pop) assert (watch_in && !watch_out);
       if (watch_pop) assert (u_reorder.cells[KEY_W-1:0] == watch_key);
 `ifdef PROGRESS

@@ -20,6 +20,7 @@ module skd_tsc #(
     input wire                     epoch_tick,
     input wire [  `SKD_TIME_W-1:0] grid_time,
     input wire [         N_IN+1:0] cal_active,
+    input wire                     time_step,
 
     // TOD HISTORY
     output wire                        hist_rd_en,
@@ -99,8 +100,10 @@ module skd_tsc #(
 
   localparam N_CH = N_IN + 2;
   localparam CODE_DEPTH = 4;
-  localparam GROUP_DEPTH = 1 << $clog2(CODE_DEPTH * N_CH);
+  localparam GROUP_DEPTH = CODE_DEPTH * N_CH;
   localparam KEY_W = 32;
+  localparam GEN_W = 2;
+  localparam ORDER_W = GEN_W + KEY_W;
   localparam ENTRY_W = `SKD_CODE_W + 1;
   localparam LEVEL_W = $clog2(REORDER_DEPTH + 1);
 
@@ -151,10 +154,40 @@ module skd_tsc #(
       .group_overflow(group_overflow)
   );
 
+  // STEP GENERATIONS
+  wire [`SKD_COARSE_W-1:0] step_boundary;
+  wire [        GEN_W-1:0] step_generation;
+  wire                     step_recent;
+  wire [        GEN_W-1:0] tod_generation;
+
+  skd_tsc_step #(
+      .GEN_W(GEN_W)
+  ) u_step (
+      .clk         (clk),
+      .rst         (rst),
+      .time_step   (time_step),
+      .coarse_count(coarse_count),
+      .boundary    (step_boundary),
+      .generation  (step_generation),
+      .recent      (step_recent)
+  );
+
+  skd_tsc_generation #(
+      .GEN_W(GEN_W)
+  ) u_tod_generation (
+      .coarse           (coarse_count),
+      .boundary         (step_boundary),
+      .generation       (step_generation),
+      .recent           (step_recent),
+      .coarse_generation(tod_generation)
+  );
+
   // MERGE AND STAMP
-  wire                   emit_valid;
-  wire [`SKD_TIME_W-1:0] emit_time;
-  wire                   merge_busy;
+  wire                     emit_valid;
+  wire [  `SKD_TIME_W-1:0] emit_time;
+  wire [`SKD_COARSE_W-1:0] emit_coarse;
+  wire [        GEN_W-1:0] emit_generation;
+  wire                     merge_busy;
 
   skd_tsc_merge #(
       .N_CH(N_CH)
@@ -178,7 +211,18 @@ module skd_tsc #(
       .m_stamp_time   (m_stamp_time),
       .emit_valid     (emit_valid),
       .emit_time      (emit_time),
+      .emit_coarse    (emit_coarse),
       .busy           (merge_busy)
+  );
+
+  skd_tsc_generation #(
+      .GEN_W(GEN_W)
+  ) u_emit_generation (
+      .coarse           (emit_coarse),
+      .boundary         (step_boundary),
+      .generation       (step_generation),
+      .recent           (step_recent),
+      .coarse_generation(emit_generation)
   );
 
   // ARRIVAL STAGE
@@ -188,11 +232,13 @@ module skd_tsc #(
   reg                  settled_reg;
   reg                  arrive_reg;
   reg  [PAYLOAD_W-1:0] arrive_payload_reg;
-  reg  [    KEY_W-1:0] arrive_key_reg;
+  reg  [  ORDER_W-1:0] arrive_key_reg;
   reg                  arrive_gate_reg;
   reg                  gate_active_reg;
-  reg  [    KEY_W-1:0] gate_end_key_reg;
+  reg  [  ORDER_W-1:0] gate_end_key_reg;
+  reg  [    GEN_W-1:0] gate_generation_reg;
   wire [    KEY_W-1:0] corr_key;
+  wire [    GEN_W-1:0] corr_generation;
   wire [    KEY_W-1:0] gate_end_key;
   wire [PAYLOAD_W-1:0] corr_payload;
 
@@ -211,53 +257,106 @@ module skd_tsc #(
       .key       (corr_key)
   );
 
+  skd_tsc_generation #(
+      .GEN_W(GEN_W)
+  ) u_corr_generation (
+      .coarse           (s_corr_coarse),
+      .boundary         (step_boundary),
+      .generation       (step_generation),
+      .recent           (step_recent),
+      .coarse_generation(corr_generation)
+  );
+
   skd_tsc_key u_gate_end_key (
       .time_value(gate_end_time),
       .key       (gate_end_key)
   );
 
+  // The gate end is a time of the generation in force when the gate opened.
   always @(posedge clk) begin
     if (rst) begin
-      settled_reg     <= 1'b0;
-      arrive_reg      <= 1'b0;
-      gate_active_reg <= 1'b0;
+      settled_reg         <= 1'b0;
+      arrive_reg          <= 1'b0;
+      gate_active_reg     <= 1'b0;
+      gate_generation_reg <= {GEN_W{1'b0}};
     end else begin
       settled_reg     <= 1'b1;
       arrive_reg      <= s_corr_valid & settled_reg;
       gate_active_reg <= gate_active & settled_reg;
+      if (!gate_active_reg) begin
+        gate_generation_reg <= tod_generation;
+      end
     end
   end
 
   always @(posedge clk) begin
     arrive_payload_reg <= corr_payload;
-    arrive_key_reg     <= corr_key;
+    arrive_key_reg     <= {corr_generation, corr_key};
     arrive_gate_reg    <= s_corr_gate;
-    gate_end_key_reg   <= gate_end_key;
+    gate_end_key_reg   <= {gate_generation_reg, gate_end_key};
   end
 
   // WATERMARK
-  wire [KEY_W-1:0] watermark;
-  wire             flight_overflow;
+  wire [ORDER_W-1:0] watermark;
+  wire               flight_overflow;
+  reg                place_reg;
 
   skd_tsc_watermark #(
-      .FLIGHT_DEPTH(FLIGHT_DEPTH)
+      .FLIGHT_DEPTH(FLIGHT_DEPTH),
+      .GEN_W       (GEN_W)
   ) u_watermark (
       .clk            (clk),
       .rst            (rst),
       .tod_time       (tod_time),
+      .tod_generation (tod_generation),
       .lat_max        (lat_max),
       .emit_valid     (emit_valid),
       .emit_time      (emit_time),
-      .arrive         (arrive_reg),
+      .emit_generation(emit_generation),
+      .arrive         (place_reg),
       .upstream_busy  (capture_busy | merge_busy),
       .watermark      (watermark),
       .flight_overflow(flight_overflow)
   );
 
+  // PLACE STAGE
+  // A record behind the watermark takes the watermark as its key. It then
+  // leaves at once, behind every record already due and in arrival order.
+  reg [PAYLOAD_W-1:0] place_payload_reg;
+  reg [ORDER_W-1:0] place_key_reg;
+  reg place_gate_reg;
+  reg place_gate_active_reg;
+  reg [ORDER_W-1:0] place_gate_end_key_reg;
+  reg late_reg;
+  wire [KEY_W-1:0] arrive_lead = arrive_key_reg[KEY_W-1:0] - watermark[KEY_W-1:0];
+  wire [GEN_W-1:0] arrive_gen_lead = arrive_key_reg[KEY_W+:GEN_W] - watermark[KEY_W+:GEN_W];
+  wire                 arrive_behind = (arrive_gen_lead == {GEN_W{1'b0}}) ? arrive_lead[KEY_W-1]
+                                                                          : arrive_gen_lead[GEN_W-1];
+  wire arrive_late = arrive_reg & arrive_behind;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      place_reg             <= 1'b0;
+      place_gate_active_reg <= 1'b0;
+      late_reg              <= 1'b0;
+    end else begin
+      place_reg             <= arrive_reg;
+      place_gate_active_reg <= gate_active_reg;
+      late_reg              <= arrive_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    place_payload_reg      <= arrive_payload_reg;
+    place_key_reg          <= arrive_behind ? watermark : arrive_key_reg;
+    place_gate_reg         <= arrive_gate_reg;
+    place_gate_end_key_reg <= gate_end_key_reg;
+  end
+
   // REORDER
   wire                 release_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    KEY_W-1:0] release_key;  // read by the bound checker
+  wire [  ORDER_W-1:0] release_key;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PAYLOAD_W-1:0] release_payload;
   wire                 release_sample;
@@ -266,23 +365,23 @@ module skd_tsc #(
   wire [          1:0] decision_kind;
   wire [  LEVEL_W-1:0] reorder_level;
   wire                 reorder_overflow;
-  wire                 late;
   wire                 stray;
 
   skd_tsc_reorder #(
       .DEPTH    (REORDER_DEPTH),
+      .GEN_W    (GEN_W),
       .KEY_W    (KEY_W),
       .PAYLOAD_W(PAYLOAD_W)
   ) u_reorder (
       .clk           (clk),
       .rst           (rst),
-      .s_valid       (arrive_reg),
-      .s_key         (arrive_key_reg),
-      .s_payload     (arrive_payload_reg),
-      .s_gate        (arrive_gate_reg),
+      .s_valid       (place_reg),
+      .s_key         (place_key_reg),
+      .s_payload     (place_payload_reg),
+      .s_gate        (place_gate_reg),
       .watermark     (watermark),
-      .gate_active   (gate_active_reg),
-      .gate_end_key  (gate_end_key_reg),
+      .gate_active   (place_gate_active_reg),
+      .gate_end_key  (place_gate_end_key_reg),
       .m_valid       (release_valid),
       .m_key         (release_key),
       .m_payload     (release_payload),
@@ -292,7 +391,6 @@ module skd_tsc #(
       .decision_kind (decision_kind),
       .level         (reorder_level),
       .overflow      (reorder_overflow),
-      .late          (late),
       .stray         (stray)
   );
 
@@ -380,7 +478,7 @@ module skd_tsc #(
       .count_missing   (decision_missing),
       .reorder_level   (reorder_level),
       .reorder_overflow(reorder_overflow),
-      .late            (late),
+      .late            (late_reg),
       .stray           (stray),
       .flight_overflow (flight_overflow),
       .group_overflow  (group_overflow),

@@ -4,7 +4,7 @@
 module skd_tsc_capture #(
     parameter N_CH        = 18,
     parameter CODE_DEPTH  = 4,
-    parameter GROUP_DEPTH = 128
+    parameter GROUP_DEPTH = 72
 ) (
     input wire clk,
     input wire rst,
@@ -105,14 +105,17 @@ module skd_tsc_capture #(
   assign drop = in_valid_reg & ~code_ready & {N_CH{~rst}};
 
   // GROUP FIFO
-  wire                         group_push = |accepted;
-  wire                         group_ready;
-  wire [          GROUP_W-1:0] group_head;
+  // Every group holds at least one code that stays in its code FIFO until
+  // the record leaves the merge, so CODE_DEPTH x N_CH entries never refuse a
+  // group (asserted by the bound checker).
+  wire                             group_push = |accepted;
+  wire                             group_ready;
+  wire [              GROUP_W-1:0] group_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(GROUP_DEPTH):0] group_level;
+  wire [$clog2(GROUP_DEPTH+1)-1:0] group_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  skd_fifo #(
+  skd_tsc_group_fifo #(
       .WIDTH(GROUP_W),
       .DEPTH(GROUP_DEPTH)
   ) u_group_fifo (

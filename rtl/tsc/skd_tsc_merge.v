@@ -31,9 +31,10 @@ module skd_tsc_merge #(
     output wire [  `SKD_TIME_W-1:0] m_stamp_time,
 
     // EMIT STAGE, for the watermark
-    output wire                   emit_valid,
-    output wire [`SKD_TIME_W-1:0] emit_time,
-    output wire                   busy
+    output wire                     emit_valid,
+    output wire [  `SKD_TIME_W-1:0] emit_time,
+    output wire [`SKD_COARSE_W-1:0] emit_coarse,
+    output wire                     busy
 );
 
   localparam CODE_W = `SKD_CODE_W;
@@ -163,6 +164,7 @@ module skd_tsc_merge #(
 
   assign emit_valid      = emit_valid_reg;
   assign emit_time       = emit_time_reg;
+  assign emit_coarse     = emit_coarse_reg;
   assign busy            = head_valid_reg | fetch_valid_reg;
 
 endmodule

@@ -1,30 +1,31 @@
 // Systolic insertion buffer sorted on the key, with watermark release.
 module skd_tsc_reorder #(
     parameter DEPTH     = 112,
+    parameter GEN_W     = 2,
     parameter KEY_W     = 32,
     parameter PAYLOAD_W = 8
 ) (
     input wire clk,
     input wire rst,
 
-    // ARRIVING RECORDS
-    input wire                 s_valid,
-    input wire [    KEY_W-1:0] s_key,
-    input wire [PAYLOAD_W-1:0] s_payload,
-    input wire                 s_gate,
+    // ARRIVING RECORDS, keys {generation, key}
+    input wire                   s_valid,
+    input wire [GEN_W+KEY_W-1:0] s_key,
+    input wire [  PAYLOAD_W-1:0] s_payload,
+    input wire                   s_gate,
 
-    input wire [KEY_W-1:0] watermark,
+    input wire [GEN_W+KEY_W-1:0] watermark,
 
     // LOOPBACK GATE
-    input wire             gate_active,
-    input wire [KEY_W-1:0] gate_end_key,
+    input wire                   gate_active,
+    input wire [GEN_W+KEY_W-1:0] gate_end_key,
 
     // RELEASED RECORDS
-    output wire                 m_valid,
-    output wire [    KEY_W-1:0] m_key,
-    output wire [PAYLOAD_W-1:0] m_payload,
-    output wire                 m_sample,
-    output wire                 m_collide,
+    output wire                   m_valid,
+    output wire [GEN_W+KEY_W-1:0] m_key,
+    output wire [  PAYLOAD_W-1:0] m_payload,
+    output wire                   m_sample,
+    output wire                   m_collide,
 
     // COLLIDE AND MISSING DECISIONS (a SAMPLE leaves with its record)
     output wire       decision_valid,
@@ -33,19 +34,19 @@ module skd_tsc_reorder #(
     // STATUS
     output wire [$clog2(DEPTH+1)-1:0] level,
     output wire                       overflow,
-    output wire                       late,
     output wire                       stray
 );
 
   localparam LEVEL_W = $clog2(DEPTH + 1);
+  localparam ORDER_W = GEN_W + KEY_W;
   localparam KIND_SAMPLE = 2'd0;
   localparam KIND_COLLIDE = 2'd1;
   localparam KIND_MISSING = 2'd2;
 
   // CELL WORD FIELDS
   localparam KEY_LSB = 0;
-  localparam PAYLOAD_LSB = KEY_W;
-  localparam GATE_BIT = KEY_W + PAYLOAD_W;
+  localparam PAYLOAD_LSB = ORDER_W;
+  localparam GATE_BIT = ORDER_W + PAYLOAD_W;
   localparam SAMPLE_BIT = GATE_BIT + 1;
   localparam COLLIDE_BIT = GATE_BIT + 2;
   localparam CELL_W = GATE_BIT + 3;
@@ -56,14 +57,34 @@ module skd_tsc_reorder #(
   reg  [     LEVEL_W-1:0] tag_count_reg;
   reg                     done_reg;
 
-  // Modular compare: a is at or before b while b - a lies in [0, 2^(KEY_W-1)).
+  // Order of {generation, key}: a newer generation (one step ahead modulo
+  // 2^GEN_W) comes after every key of the older one. Within a generation a
+  // is at or before b while b - a lies in [0, 2^(KEY_W-1)).
+  // The sign of b - a is built from two half-width compares instead of a
+  // subtraction, because synthesis maps the subtraction to a ripple chain
+  // that misses the clock ahead of the cell shift.
+  localparam LOW_W = KEY_W / 2;
+  localparam HIGH_W = KEY_W - 1 - LOW_W;
+
   function at_or_before;
-    input [KEY_W-1:0] a;
-    input [KEY_W-1:0] b;
-    reg [KEY_W-1:0] difference;
+    input [ORDER_W-1:0] a;
+    input [ORDER_W-1:0] b;
+    reg [GEN_W-1:0] gen_ahead;
+    reg             low_borrow;
+    reg             high_borrow;
+    reg             high_equal;
+    reg             sign;
     begin
-      difference   = b - a;
-      at_or_before = ~difference[KEY_W-1];
+      gen_ahead   = b[KEY_W+:GEN_W] - a[KEY_W+:GEN_W];
+      low_borrow  = b[LOW_W-1:0] < a[LOW_W-1:0];
+      high_borrow = b[LOW_W+:HIGH_W] < a[LOW_W+:HIGH_W];
+      high_equal  = b[LOW_W+:HIGH_W] == a[LOW_W+:HIGH_W];
+      sign        = a[KEY_W-1] ^ b[KEY_W-1] ^ (high_borrow | (high_equal & low_borrow));
+      if (gen_ahead == {GEN_W{1'b0}}) begin
+        at_or_before = ~sign;
+      end else begin
+        at_or_before = ~gen_ahead[GEN_W-1];
+      end
     end
   endfunction
 
@@ -72,11 +93,14 @@ module skd_tsc_reorder #(
   wire [CELL_W-1:0] incoming = {2'b00, tag_in, s_payload, s_key};
 
   // RELEASE
+  // The pop is decided a cycle ahead against the watermark of that cycle,
+  // because a compare feeding the shift of every cell misses the clock. The
+  // watermark never moves back, so a head due then is still due now.
+  reg head_due_reg;
   wire [CELL_W-1:0] head = cells[0+:CELL_W];
   wire head_gate = head[GATE_BIT];
-  wire head_due = at_or_before(head[KEY_LSB+:KEY_W], watermark);
   wire full = (level_reg == DEPTH[LEVEL_W-1:0]);
-  wire natural_pop = valid_reg[0] & head_due & ~head_gate;
+  wire natural_pop = valid_reg[0] & head_due_reg & ~head_gate;
   wire forced_pop = full & s_valid & ~natural_pop;
   wire pop = natural_pop | forced_pop;
 
@@ -97,7 +121,7 @@ module skd_tsc_reorder #(
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_compare
-      assign ahead[i] = valid_reg[i] & at_or_before(cells[i*CELL_W+KEY_LSB+:KEY_W], s_key);
+      assign ahead[i] = valid_reg[i] & at_or_before(cells[i*CELL_W+KEY_LSB+:ORDER_W], s_key);
     end
   endgenerate
 
@@ -162,6 +186,33 @@ module skd_tsc_reorder #(
     end
   endgenerate
 
+  // NEXT HEAD DUE
+  // The next head is cell 1 after a pop, the arriving record when it sorts
+  // to the front, or the head itself.
+  wire due_head = at_or_before(cells[KEY_LSB+:ORDER_W], watermark);
+  wire due_second = at_or_before(cells[CELL_W+KEY_LSB+:ORDER_W], watermark);
+  wire due_incoming = at_or_before(s_key, watermark);
+  wire incoming_first = s_valid & (pop ? ~ahead[1] : ~ahead[0]);
+  reg  head_due_next;
+
+  always @(*) begin
+    if (incoming_first) begin
+      head_due_next = due_incoming;
+    end else if (pop) begin
+      head_due_next = due_second & valid_reg[1];
+    end else begin
+      head_due_next = due_head & valid_reg[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_due_reg <= 1'b0;
+    end else begin
+      head_due_reg <= head_due_next;
+    end
+  end
+
   // COUNTS AND DECISION STATE
   always @(posedge clk) begin
     if (rst) begin
@@ -185,7 +236,6 @@ module skd_tsc_reorder #(
   reg              decision_valid_reg;
   reg [       1:0] decision_kind_reg;
   reg              overflow_reg;
-  reg              late_reg;
   reg              stray_reg;
 
   always @(posedge clk) begin
@@ -194,14 +244,12 @@ module skd_tsc_reorder #(
       decision_valid_reg <= 1'b0;
       decision_kind_reg  <= KIND_MISSING;
       overflow_reg       <= 1'b0;
-      late_reg           <= 1'b0;
       stray_reg          <= 1'b0;
     end else begin
       out_valid_reg      <= pop;
       decision_valid_reg <= decide & ~one_tagged;
       decision_kind_reg  <= many_tagged ? KIND_COLLIDE : (one_tagged ? KIND_SAMPLE : KIND_MISSING);
       overflow_reg       <= forced_pop;
-      late_reg           <= s_valid & ~at_or_before(watermark, s_key);
       stray_reg          <= s_valid & s_gate & ~tag_in;
     end
   end
@@ -211,7 +259,7 @@ module skd_tsc_reorder #(
   end
 
   assign m_valid        = out_valid_reg;
-  assign m_key          = out_cell_reg[KEY_LSB+:KEY_W];
+  assign m_key          = out_cell_reg[KEY_LSB+:ORDER_W];
   assign m_payload      = out_cell_reg[PAYLOAD_LSB+:PAYLOAD_W];
   assign m_sample       = out_cell_reg[SAMPLE_BIT];
   assign m_collide      = out_cell_reg[COLLIDE_BIT];
@@ -219,7 +267,6 @@ module skd_tsc_reorder #(
   assign decision_kind  = decision_kind_reg;
   assign level          = level_reg;
   assign overflow       = overflow_reg;
-  assign late           = late_reg;
   assign stray          = stray_reg;
 
 endmodule

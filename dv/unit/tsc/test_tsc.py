@@ -361,3 +361,96 @@ async def random_traffic(dut):
     bench.check(dut._log)
     await check_drop_counters(bench)
     await check_status_clean(bench)
+
+
+STATUS_LATE = 1 << 1
+NS = 1 << 16                          # fine units per nanosecond
+KEY_SPAN = (1 << 16) * NS             # the sort key runs modulo 2^16 ns
+
+
+def step_moves_key_back(amount):
+    """A step whose key shift lies in the upper half of the key range puts
+    every later key before the earlier ones in a bare modular compare."""
+    ns_total = amount // NS
+    sec, ns = divmod(ns_total, 10**9)
+    shift = (ns + 512 * ((sec * 101) % 128)) % (1 << 16)
+    return shift >= 1 << 15
+
+
+@cocotb.test()
+async def step_in_flight(dut):
+    """Steps of whole seconds and a remainder with records held: order and
+    exactly once across both steps."""
+    start_watchdog(dut.clk, 40000)
+    rng = random.Random(23)
+    bench = TscBench(dut, seed=23)
+    random_latencies(bench, rng)
+    await bench.start()
+    bench.enable_all()
+    await bench.run(8)
+
+    steps = [(300, 3 * 10**9 * NS + 40_000 * NS + NS // 2),
+             (5400, 1 * 10**9 * NS + 2_345 * NS + 4321)]
+    for cycle, amount in steps:
+        assert step_moves_key_back(amount), "the step would not disturb a bare key order"
+        bench.add_step(cycle, amount)
+        # Strobes on every channel around the step, below one a cycle in all.
+        for ch in range(bench.n_ch):
+            count = cycle - 180 + rng.randrange(12)
+            while count < cycle + 180:
+                bench.add_strobe(count, ch, rng.randrange(256))
+                count += bench.n_ch + rng.randrange(bench.n_ch)
+    await bench.settle()
+    bench.check(dut._log)
+    assert sum(bench.model.drops) == 0
+    before = [r for r in bench.records if r.coarse < steps[0][0] + 7]
+    after = [r for r in bench.records if r.coarse >= steps[0][0] + 7]
+    assert before and after, "no records on one side of the step"
+    await check_status_clean(bench)
+
+
+@cocotb.test()
+async def latency_rise(dut):
+    """A latency load of 16 periods while records are in flight: the
+    watermark holds, the records behind it leave at once in arrival order and
+    set LATE, and nothing is lost."""
+    start_watchdog(dut.clk, 20000)
+    rng = random.Random(29)
+    bench = TscBench(dut, seed=29)
+    await bench.start()
+    bench.enable_all()
+    await bench.run(8)
+
+    steady, loaded = 0, 1
+    rise = 300
+    for count in range(40, 600, 7):
+        bench.add_strobe(count, steady, rng.randrange(256))
+    for count in range(43, 600, 9):
+        bench.add_strobe(count, loaded, rng.randrange(256))
+    await bench.run(rise - bench.cycle)
+    bench.latency[loaded] = 16 * PERIOD_FINE
+    await bench.settle()
+
+    # Exactly once
+    want = bench.expected()
+    got = bench.out["stream"]
+    assert sorted(got) == sorted(want["stream"]), \
+        f"stream: got {len(got)}, expected {len(want['stream'])}"
+    assert len(got) == len(bench.records)
+
+    # The slowed records in arrival order (the late ones leave at once, the
+    # rest follow in time order), and the others in time order among
+    # themselves. A late record may pass an earlier one still held.
+    by_time = {(r.channel, r.time): r for r in bench.records}
+    released = [by_time[(ch, t)] for ch, t, _ in got]
+    slowed = [r.coarse for r in released if r.latency]
+    assert slowed == sorted(slowed), "slowed records out of arrival order"
+    kept = [r.time for r in released if r.latency == 0]
+    assert kept == sorted(kept), "records without the new latency out of order"
+    assert any(r.latency for r in released), "no record carries the new latency"
+
+    status, _ = await bench.read(REG_STATUS)
+    assert status == STATUS_LATE, f"status {status:#x}"
+    assert not await bench.write(REG_STATUS, STATUS_LATE)
+    status, _ = await bench.read(REG_STATUS)
+    assert status == 0

@@ -6,7 +6,7 @@ from collections import defaultdict, deque
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from testbench import reset, start_clock
-from tsc_model import PERIOD_FINE, TscModel, linear_fine, pack, tod, unpack
+from tsc_model import PERIOD_FINE, TscModel, linear_fine, pack, tod, tod_stepped, unpack
 
 CORR_LATENCY = 8          # stamp to corrected bus in the testbench's dnl and lbk
 HIST_DEPTH = 128
@@ -58,10 +58,11 @@ class TscBench:
         self.reg_wait = None
         self.cycle = 0
         self.drive_cache = {}
+        self.steps = []
         self.start_model()
 
     def start_model(self):
-        self.model = TscModel(self.n_in, self.t0)
+        self.model = TscModel(self.n_in, self.t0, self.steps)
         self.records = []
         self.pipeline = deque()
         self.hist_pending = {}
@@ -103,7 +104,14 @@ class TscBench:
 
     def corrected(self, channel, strobe, code):
         """Corrected time that the testbench's dnl and lbk give a strobe."""
-        return tod(self.t0, strobe - 3) - linear_fine(code) - self.latency[channel]
+        return self.time(strobe - 3) - linear_fine(code) - self.latency[channel]
+
+    def time(self, n):
+        return tod_stepped(self.t0, n, self.steps)
+
+    def add_step(self, cycle, amount):
+        """A forward step of the time of day, pulsed on time_step in cycle."""
+        self.steps.append((cycle, amount))
 
     def enable_all(self, gnss_stream=True):
         self.reg(True, REG_ENABLE, (1 << self.n_ch) - 1)
@@ -147,7 +155,8 @@ class TscBench:
         start_clock(dut.clk)
         for name, value in [("tdc_valid", 0), ("tdc_code", 0), ("coarse_count", 0),
                             ("tod_time", 0), ("epoch_tick", 0), ("grid_time", 0),
-                            ("cal_active", 0), ("hist_rd_data", 0), ("s_corr_valid", 0),
+                            ("cal_active", 0), ("time_step", 0), ("hist_rd_data", 0),
+                            ("s_corr_valid", 0),
                             ("s_corr_gate", 0), ("lat_max", 0), ("gate_active", 0),
                             ("gate_end_time", 0), ("s_reg_req", 0), ("s_reg_write", 0),
                             ("s_reg_addr", 0), ("s_reg_wdata", 0)]:
@@ -166,6 +175,7 @@ class TscBench:
         self.reg_wait = None
         self.enable = 1 << self.b
         self.gnss_stream = False
+        self.steps.clear()
         self.start_model()
         self.drive("gate_active", 0)
 
@@ -212,7 +222,8 @@ class TscBench:
         if n in self.cal_schedule:
             self.cal_active = self.cal_schedule[n]
         self.drive("coarse_count", n & 0xFFFFFFFF)
-        self.drive("tod_time", pack(tod(self.t0, n)))
+        self.drive("tod_time", pack(self.time(n)))
+        self.drive("time_step", int(any(cycle == n for cycle, _ in self.steps)))
         self.drive("cal_active", self.cal_active)
 
         valid = 0
@@ -239,7 +250,7 @@ class TscBench:
 
         # History read answered one cycle later
         if n in self.hist_pending:
-            self.drive("hist_rd_data", pack(tod(self.t0, self.hist_pending.pop(n))))
+            self.drive("hist_rd_data", pack(self.time(self.hist_pending.pop(n))))
 
         # Loopback injections: the gate drops after each decision and stays
         # low for at least one cycle before the next one opens.

@@ -18,6 +18,14 @@ def tod(t0, n):
     return t0 + (n * PERIOD_EXACT.numerator) // PERIOD_EXACT.denominator
 
 
+STEP_DELAY = 7                            # step pulse in cycle C, first stepped time T(C+7)
+
+
+def tod_stepped(t0, n, steps):
+    """Time of day of coarse count n after the forward steps (cycle, amount)."""
+    return tod(t0, n) + sum(amount for cycle, amount in steps if n >= cycle + STEP_DELAY)
+
+
 def pack(total):
     """Fine units since the epoch to the 94-bit {sec, ns, frac} format."""
     ns_total, frac = divmod(total, FINE_PER_NS)
@@ -54,7 +62,8 @@ class TscModel:
     linear tables and fixed latencies, as in doc/units/tsc.rst.
     """
 
-    def __init__(self, n_in, t0):
+    def __init__(self, n_in, t0, steps=()):
+        self.steps = steps
         self.n_in = n_in
         self.n_ch = n_in + 2
         self.gnss = n_in
@@ -82,7 +91,7 @@ class TscModel:
         record.code = code
         record.cal = cal
         record.coarse = (cycle - CAPTURE_DELAY) & 0xFFFFFFFF
-        record.stamp = tod(self.t0, cycle - CAPTURE_DELAY)
+        record.stamp = tod_stepped(self.t0, cycle - CAPTURE_DELAY, self.steps)
         record.emit = max(cycle + EMIT_DELAY, self._last_emit + 1)
         record.order = len(self.accepted)
         self._last_emit = record.emit

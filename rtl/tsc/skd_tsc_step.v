@@ -1,0 +1,49 @@
+// Step generation of the time of day and the first coarse count it covers.
+`include "skd_defines.vh"
+
+module skd_tsc_step #(
+    parameter GEN_W = 2
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                     time_step,
+    input wire [`SKD_COARSE_W-1:0] coarse_count,
+
+    output wire [`SKD_COARSE_W-1:0] boundary,
+    output wire [        GEN_W-1:0] generation,
+    output wire                     recent
+);
+
+  // The first stepped time of day is T(C+7) for a step pulse in cycle C.
+  localparam [`SKD_COARSE_W-1:0] STEP_DELAY = 7;
+  // Records older than the boundary leave the unit within a few hundred
+  // cycles, so the boundary is only consulted for this long. After that every
+  // coarse count is taken as the current generation, which also keeps the
+  // 32-bit compare away from its wrap.
+  localparam RECENT_CYCLES = 1024;
+  localparam RECENT_W = $clog2(RECENT_CYCLES + 1);
+
+  reg [`SKD_COARSE_W-1:0] boundary_reg;
+  reg [        GEN_W-1:0] generation_reg;
+  reg [     RECENT_W-1:0] recent_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      boundary_reg     <= {`SKD_COARSE_W{1'b0}};
+      generation_reg   <= {GEN_W{1'b0}};
+      recent_count_reg <= {RECENT_W{1'b0}};
+    end else if (time_step) begin
+      boundary_reg     <= coarse_count + STEP_DELAY;
+      generation_reg   <= generation_reg + 1'b1;
+      recent_count_reg <= RECENT_CYCLES[RECENT_W-1:0];
+    end else if (recent_count_reg != {RECENT_W{1'b0}}) begin
+      recent_count_reg <= recent_count_reg - 1'b1;
+    end
+  end
+
+  assign boundary   = boundary_reg;
+  assign generation = generation_reg;
+  assign recent     = (recent_count_reg != {RECENT_W{1'b0}});
+
+endmodule
