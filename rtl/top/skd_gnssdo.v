@@ -248,6 +248,7 @@ module skd_gnssdo #(
       .epoch_tick        (epoch_tick),
       .grid_time         (grid_time),
       .cal_active        (cal_active),
+      .time_step         (irq_events[`SKD_IRQ_STEP_DONE]),
       .hist_rd_en        (hist_rd_en),
       .hist_rd_addr      (hist_rd_addr),
       .hist_rd_data      (hist_rd_data),
