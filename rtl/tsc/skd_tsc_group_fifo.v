@@ -19,8 +19,8 @@ module skd_tsc_group_fifo #(
 
   localparam ADDR_W = $clog2(DEPTH);
   localparam LEVEL_W = $clog2(DEPTH + 1);
-  localparam [ADDR_W-1:0] LAST = DEPTH - 1;
-  localparam [LEVEL_W-1:0] FULL = DEPTH;
+  localparam [ADDR_W-1:0] LAST = DEPTH[ADDR_W-1:0] - 1'b1;
+  localparam [LEVEL_W-1:0] FULL = DEPTH[LEVEL_W-1:0];
 
   reg  [  WIDTH-1:0] storage                  [0:DEPTH-1];
   reg  [ ADDR_W-1:0] wr_ptr_reg;
