@@ -120,17 +120,19 @@ async def test_reset_outputs_and_first_cycle_read(dut):
 
 @cocotb.test()
 async def test_first_cycle_blackout(dut):
-    # The stricter reading of the reset rule: nothing is taken at e_2
-    # either, and every output is quiet in cycle 1.
+    # The reset rule in edges: nothing is taken at e_1, the ports work from
+    # the cycle that e_1 starts, so a request held across the release of
+    # reset is taken exactly at e_2.
     bench = TopBench(dut, watchdog=20_000)
     await bench.reset()
     await bench.cycles.fall(1)
-    busy = {name: value for name, value in idle_outputs(dut).items() if value}
+    busy = {name: value for name, value in idle_outputs(dut).items()
+            if value and name not in ("s_axil_awready", "s_axil_wready", "s_axil_arready")}
     assert not busy, f"outputs active in cycle 1: {busy}"
     await bench.reset(cycles=2)
     await bench.host.read(CSR + 0x000, first_cycle=0)
     taken = bench.host.handshakes["ar"]
-    assert taken >= 2, f"read address taken at edge e_{taken + 1}"
+    assert taken == 1, f"read address taken at edge e_{taken + 1}, expected e_2"
 
 
 @cocotb.test()
