@@ -195,7 +195,7 @@ module skd_tod_regs #(
   wire [9-OUT_STRIDE_W:0] out_index = out_offset[9:OUT_STRIDE_W];
   wire [3:0] out_field = {1'b0, out_offset[OUT_STRIDE_W-1:2]};
   wire out_aligned = (out_offset[1:0] == 2'b00);
-  wire out_index_ok = out_space && (out_index < N_OUT) && out_aligned && (out_field <= OUT_SKIPPED);
+  wire out_index_ok = out_space && ({{(32 - (10 - OUT_STRIDE_W)) {1'b0}}, out_index} < N_OUT) && out_aligned && (out_field <= OUT_SKIPPED);
 
   reg [31:0] read_value;
   reg read_ok;
