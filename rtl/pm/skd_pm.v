@@ -42,14 +42,15 @@ module skd_pm (
 );
 
   // RESET QUALIFIER
-  // Inputs are ignored in reset and in the first cycle after it.
+  // Inputs are ignored in reset and in the first cycle after it. The
+  // qualifier is a register only, so the reset input reaches no adder.
   reg active_reg;
 
   always @(posedge clk) begin
     active_reg <= ~rst;
   end
 
-  wire        active = active_reg & ~rst;
+  wire        active = active_reg;
 
   // The unit has no writable register or load/store word, and it decodes
   // whole 32-bit words.
