@@ -1,146 +1,133 @@
 import math
 
-from avar import AllanLevels
-from board import FrontEnd, GnssReceiver, Interpolator, OscillatorA, OscillatorB
-from dnl import linear_table
-from ens import Ensemble
-from gref import ACQUISITION, HOLDOVER, TRACKING, GnssReference
-from pm import PhaseModel
-from srv import Servo
-from timebase import P_PS
-from tod import TimeOfDay
+from allan import AllanEstimator, binary32_value
+from ensemble import Ensemble, EnsembleConfig
+from gref import GnssReference
+from servo import Servo, ServoConfig
 
-INTERVAL_CYCLES = 4800
-INTERVAL_FINE = 10_000 * 65_536
-FINE_PER_S = 10**9 * 65_536
-FRAME_CYCLES = 49 * 4
+FINE = 65536.0
+INTERVAL_US = 10
+INTERVAL_NS = INTERVAL_US * 1000.0
+CYCLES = 4800
+DAC_LAG = 198                        # cycles from the tick to the end of the DAC frame
+RATE_LAG = 31                        # cycles from the tick to the new increment
 
 
 class LoopModel:
-    """The whole block at epoch level in float64, closed around its own
-    copies of the board: A steered by the model's DAC codes, B, the GNSS
-    receiver and the interpolators, all drawn from the same seeds as the
-    testbench's board so that the noise is identical."""
+    """Epoch-level model of the whole loop at a 10 us interval: the GNSS
+    reference decisions, the phase measurements, the Allan, ensemble and
+    servo models, and oscillators A and B in free run plus the EFC steering.
 
-    def __init__(self, board, utc_seconds, utc_fraction_ps, step_tick, n_tau, gnss_channel,
-                 b_channel, gnss_latency_fine, servo_options=None, outage=()):
-        self.a = OscillatorA(**board["a"])
-        self.b = OscillatorB(**board["b"])
-        self.receiver = GnssReceiver(**board["receiver"])
-        self.gnss_interpolator = Interpolator(**board["gnss_interpolator"])
-        self.b_interpolator = Interpolator(**board["b_interpolator"])
-        self.gnss_front = FrontEnd(**board["gnss_front"])
-        self.b_front = FrontEnd(**board["b_front"])
-        self.table = linear_table()
-        self.latency = gnss_latency_fine
-        self.tod = TimeOfDay()
-        self.utc_seconds = utc_seconds
-        self.utc_fraction = utc_fraction_ps
+    Epoch k is the epoch of the UTC grid time k. x_T is the ToD against UTC
+    at that grid time in ns, the value the output pulse of that grid time
+    shows against true time."""
+
+    def __init__(self, lead_ns, noise_ns, a_offset=0.0, b_offset=0.0, efc_gain=1e-13,
+                 servo=None, ensemble=None, n_tau=11, b_steps=()):
+        self.servo = Servo(servo or ServoConfig())
+        config = ensemble or EnsembleConfig()
+        self.ensemble = Ensemble(config, INTERVAL_US)
+        self.allan = AllanEstimator(n_tau, INTERVAL_US, floor=binary32_value(0x0D800000))
         self.reference = GnssReference()
-        self.phase = PhaseModel()
-        self.servo = Servo(**(servo_options or {}))
-        self.ensemble = Ensemble(10, self.servo.g, self.servo.dac_base)
-        self.allan = AllanLevels(n_tau, 10, floor=2.0 ** -100)
-        self.outage = set(outage)
-        self.step_tick = step_tick
+        self.noise = noise_ns
+        self.a_offset = a_offset
+        self.b_offset = b_offset
+        self.b_steps = list(b_steps)             # (epoch, fractional step)
+        self.efc_gain = efc_gain
+        self.x_t = lead_ns
+        self.phase_a = 0.0                       # A's raw time against UTC, ns
+        self.phase_b = 0.0
+        self.in_force = (self.servo.config.dac_base, 0, 0.0, 0.0)
+        self.previous = self.in_force
+        self.slew_left = 0.0
+        self.bound_ns = self.servo.config.slew_bound / (12 << 32) / FINE
         self.predicted = 0
-        self.modes = []
-        self.rates = []
-        self.codes = []
+        self.history = []
+        self.epoch_index = 0
 
-    def run_first(self):
-        # The epoch of the first tick, before the host's UTC step.
-        self.grid = INTERVAL_FINE
-        self.tick = INTERVAL_CYCLES
-        self.epoch(0)
+    def _b_frequency(self, epoch):
+        return self.b_offset + sum(size for at, size in self.b_steps if epoch >= at)
 
-    def utc_step_amount(self, tick, seconds, intervals, remainder):
-        # The host's step, as the testbench wrote it, applied at this tick,
-        # whose own epoch then runs.
-        self.tod.step(tick, seconds, intervals, remainder)
-        self.grid = 2 * INTERVAL_FINE + seconds * FINE_PER_S + intervals * INTERVAL_FINE
-        self.tick = tick
-        self.epoch(INTERVAL_CYCLES)
+    def advance(self):
+        """Move from grid time k to k + 1. The outputs of run k - 1 act from
+        tick k, the DAC a frame and the rate a few cycles after it, so the
+        first cycles still run on those of run k - 2. A step of run k - 1
+        is in every pulse from k + 1 on, and a slew moves the ToD at the
+        bound until it is done."""
+        base = self.servo.config.dac_base
+        dac_old, rate_old, _, _ = self.previous
+        dac_new, rate_new, step, slew = self.in_force
+        steer_old = self.efc_gain * (dac_old - base)
+        steer_new = self.efc_gain * (dac_new - base)
+        steer = (steer_old * DAC_LAG + steer_new * (CYCLES - DAC_LAG)) / CYCLES
+        rate = (rate_old * RATE_LAG + rate_new * (CYCLES - RATE_LAG)) / CYCLES * 2.0 ** -48
+        frequency_a = self.a_offset + steer
+        if slew:
+            self.slew_left = slew
+        slewed = 0.0
+        if self.slew_left:
+            room = self.bound_ns * (CYCLES - RATE_LAG)
+            slewed = math.copysign(min(abs(self.slew_left), room), self.slew_left)
+            self.slew_left -= slewed
+        self.phase_a += INTERVAL_NS * frequency_a
+        self.phase_b += INTERVAL_NS * self._b_frequency(self.epoch_index)
+        self.x_t += INTERVAL_NS * (frequency_a + rate) + step + slewed
+        self.previous = self.in_force
+        self.epoch_index += 1
 
-    def _record(self, pin_ps, interpolator, front):
-        arrival = pin_ps + front.delay(pin_ps)
-        coarse = self.a.first_edge_at_or_after(arrival)
-        delay = min(max(self.a.edge_time(coarse) - arrival, 0.0), P_PS * (1 - 1e-12))
-        code = interpolator.code(delay)
-        return coarse, code
-
-    def run(self, epochs):
-        for _ in range(epochs):
-            self.grid += INTERVAL_FINE
-            previous = self.tick
-            self.tick = self.tod.tick_cycles([self.grid], start=self.tick + 1)[0]
-            self.epoch(previous)
-
-    def epoch(self, previous_tick):
-        tick = self.tick
-        grid = self.grid
-
-        # GNSS pulse of the UTC grid time nearest this tick. Receiver times
-        # are true times from edge e_0.
-        index = round((self.a.edge_time(tick) - self.receiver.origin) / self.receiver.interval)
-        pulse_ps, correction = self.receiver.pulse(index)
-        offset = None
-        if index not in self.outage:
-            gnss_coarse, gnss_code = self._record(pulse_ps, self.gnss_interpolator, self.gnss_front)
-            time = self.tod.fine(gnss_coarse) - self.table[gnss_code] - self.latency
-            offset = time - grid
-        # The host's correction carries the UTC epoch of its pulse, and it
-        # is taken only when that is the tag of the candidate's grid time.
-        epochs_per_s = 100_000
-        pulse_tag = (self.utc_seconds * epochs_per_s + math.ceil(self.utc_fraction / 1e7)
-                     + index) & 0xFF
-        taken = None
-        if offset is not None and index >= 1:
-            shift = self.reference.index(offset) if self.reference.mode == ACQUISITION else 0
-            if ((grid // INTERVAL_FINE) + shift) & 0xFF == pulse_tag:
-                taken = correction
-        decision = self.reference.epoch(offset, taken, self.predicted)
+    def epoch(self, noise_ns, pulse=True, measured_ab=None):
+        """One epoch with the receiver noise of its pulse (ns), or none.
+        measured_ab, when given, is the measured A-B phase as (valid, fine
+        units), used in place of the model's own, which has no quantization.
+        Returns the record of the epoch."""
+        offset = int(round((self.x_t + noise_ns) * FINE)) if pulse else None
+        decision = self.reference.epoch(offset, 0 if pulse else None, self.predicted)
         valid = decision["valid"]
         if valid:
             self.predicted = decision["oc"]
-        e_t = decision["oc"] if valid else None
+        mode = decision["mode"]
 
-        # Phases of A, B and GNSS.
-        for _ in range(self.ticks_since(previous_tick)):
-            self.phase.tick(10)
-        b_edge = self.b.first_edge_at_or_after(self.a.edge_time(tick))
-        b_coarse, b_code = self._record(self.b.edge_time(b_edge), self.b_interpolator, self.b_front)
-        _, _, x_ab = self.phase.b_sample(b_coarse, self.table[b_code], 0)
-        x_ag = None
-        if valid:
-            _, x_ag = self.phase.reference(
-                gnss_coarse, self.table[gnss_code] + self.latency - taken)
-        x_ag_ns = x_ag / 65536.0 if x_ag is not None else None
-        x_ab_ns = x_ab / 65536.0
-        x_bg_ns = x_ag_ns - x_ab_ns if x_ag_ns is not None else None
-        self.allan.add(x_ag_ns or 0.0, x_bg_ns or 0.0, x_ab_ns, x_ag_ns is not None)
-        level = self.allan.results(0)
-        _, f_a = self.ensemble.epoch(x_ag_ns, x_bg_ns, x_ab_ns, self.servo.dac,
-                                     (level["A"], level["B"]), int(self.allan.pairs[0]))
+        # PHASES
+        x_ag = int(round((self.phase_a + noise_ns) * FINE)) if valid else 0
+        if measured_ab is None:
+            ab_valid, x_ab = True, int(round((self.phase_a - self.phase_b) * FINE))
+        else:
+            ab_valid, x_ab = measured_ab
+        flags = (0b001 if valid else 0) | (0b110 if ab_valid else 0)
+        if not (valid and ab_valid):
+            flags &= 0b101
+        x_bg = x_ag - x_ab if flags & 0b010 else 0
 
-        # Servo words, in force from the next tick.
-        residual = decision["residual"] if valid else None
-        code, rate, request = self.servo.epoch(self.reference.mode, 10, e_t, residual, False, f_a)
-        next_tick = self.tod.tick_cycles([grid + INTERVAL_FINE], start=tick + 1)[0]
-        self.tod.set_rate(next_tick, rate)
-        self.a.set_dac(next_tick + 1 + FRAME_CYCLES, code)
-        if request and request[0] == "step":
-            self.tod.step(next_tick, 0, 0, request[1])
-        self.modes.append(self.reference.mode)
-        self.rates.append(rate)
-        self.codes.append(code)
+        # STATISTICS
+        self.allan.epoch(x_ag, x_bg, x_ab, flags)
+        level0 = self.allan.results[0]
+        _, freq_a = self.ensemble.epoch(x_ag / FINE, x_bg / FINE, x_ab / FINE, flags,
+                                        level0["A"], level0["B"], level0["N"],
+                                        self.servo.dac_prev)
 
-    def ticks_since(self, previous_tick):
-        return 1
+        # SERVO
+        error = decision["oc"] if valid else 0
+        residual = decision["residual"] if valid else 0
+        slewing = self.slew_left != 0.0
+        result = self.servo.epoch(mode, error, valid, residual, valid, slewing, INTERVAL_NS,
+                                  freq_a)
+        step = (result.step or 0) / FINE
+        slew = 0.0
+        if result.slew:
+            negative, count, remainder = result.slew
+            slew = (count * self.servo.config.slew_bound + remainder) / (12 << 32) / FINE
+            slew = -slew if negative else slew
+        record = {"epoch": self.epoch_index, "x_t": self.x_t, "mode": mode, "error": error,
+                  "valid": valid, "dac": result.dac, "rate": result.rate,
+                  "step": result.step, "slew": result.slew, "residual": residual,
+                  "weights": list(self.ensemble.w), "drops": list(self.ensemble.drops),
+                  "frequencies": list(self.ensemble.freq)}
+        self.history.append(record)
+        self.advance()
+        self.in_force = (result.dac, result.rate, step, slew)
+        return record
 
-    def pulse_error_ps(self, target_fine, start_cycle):
-        # Output pulse against the UTC instant of its target.
-        cycle, code = self.tod.pulse(target_fine, start_cycle)
-        leave = self.a.edge_time(cycle) + code * P_PS / 256
-        utc = (target_fine - self.utc_seconds * FINE_PER_S) / 65.536 - self.utc_fraction
-        return leave - utc
+
+def rms(values):
+    return math.sqrt(sum(value * value for value in values) / len(values)) if values else 0.0
+

@@ -1,3 +1,0 @@
-include dv/top/top.mk
-VARIANTS := small
-
