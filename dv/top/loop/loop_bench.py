@@ -6,7 +6,7 @@ from board_bench import DacSlave, PulseMonitor
 from ensemble import EnsembleConfig
 from gnss_bench import INTERVAL_CYCLES, INTERVAL_PS, GnssBench
 from gref import TRACKING
-from loop_model import LoopModel
+from loop import LoopModel
 from servo import ServoConfig
 from timebase import signed
 from top_bench import CSR, ENS, GREF, PM, SRV, TOD, TopBench

@@ -4,7 +4,7 @@ import cocotb
 
 from gref import HOLDOVER, TRACKING
 from loop_bench import IRQ_HOLDOVER, IRQ_LOCK, IRQ_MEMBER_DROP, LoopRun, locked_epoch
-from loop_model import rms
+from loop import rms
 from top_bench import ENS
 
 TOLERANCE_PS = 12.0
