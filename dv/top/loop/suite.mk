@@ -5,11 +5,6 @@
 include dv/top/top.mk
 VARIANTS := small
 
-# The checks of every case pass, but the skd_tsc checker's
-# a_watermark_monotonic fires about 13 cycles after each reset, when the
-# GNSS channel's latency is loaded.
-KNOWN_FAIL := test_lock_after_lag test_lock_after_lead
-
 ifeq ($(VARIANT),long)
 PARAMS      := N_IN=4 N_OUT=2 N_TAU=11
 TEST_MODULE := test_loop_long
