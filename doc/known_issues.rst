@@ -1,25 +1,57 @@
 Known issues
 ============
 
-Each line names a failing or missing check, a missed target or a feature that
-is not complete, with its reason. Tests listed here as known failures run in
-every ``make test`` and are reported, but do not fail it.
+Each line names a failing or missing check, a missed target or a limitation,
+with its reason. Tests listed here as known failures run in every
+``make test`` and are reported, but do not fail it.
 
-Timing
-------
+Failing tests
+-------------
 
-- The large build does not yet meet 480 MHz at the slow corner in synthesis
-  (``make synth``, first run: setup WNS -230 ps against the bare period,
-  1,593 failing endpoints). The worst paths are in the loopback tracker, the
-  sequencer's multiplier and register-file write, the time-of-day nanosecond
-  segment and a few 32-bit adds built as ripple chains. Fixes are in progress
-  and ``doc/timing.rst`` has the current figures.
+- ``top-stat_allan`` ``test_theory_random_walk_fm``: at the suite's fixed
+  seed the level-1 B-GNSS estimate lies 1.7% above its 95% confidence
+  interval (3.518e-15 against [2.332e-15, 3.461e-15]). The float64 model
+  gives the same value, so this is a chance miss of a target that asks every
+  estimate to lie in its own 95% interval. A joint interval over all
+  estimates would hold at any seed.
+
+Timing and layout
+-----------------
+
+- The large build misses 480 MHz at the slow corner in synthesis
+  (``make synth``: WNS -95.8 ps and 53 failing endpoints against 2,083 ps
+  with a 100 ps setup margin). The misses are in the sequencer's multiplier
+  (-95.8 ps after two rounds of rework), the time-of-day grid, counter,
+  increment former and pulse outputs (up to -74.8 ps) and the loopback
+  scheduler (-32.2 ps). Synthesis's own estimate of the placed design meets
+  the clock with 47 ps to spare. Figures move by tens of picoseconds from
+  run to run because synthesis sizes its adders to the margin it sees.
 - The layout flow (``make pnr``), the equivalence check of a routed netlist
-  and the gate-level run from X have not been run.
+  and the gate-level run of the synthesized netlist from X have not been
+  run.
 
 Verification
 ------------
 
-- The 3,000-cycle bound of the epoch program is asserted on every run in
-  simulation, but the epoch in which every Allan level is due comes only
-  every 8,192 epochs and has not been simulated.
+- The coarse count has no preset, so its wrap after 8.9 s is out of reach of
+  a top-level simulation. The wrap cases of the phase unit are tested at
+  unit level only.
+- The interval change from 10 us to 1 ms and back with lock kept is not
+  tested at the top, because 1 ms epochs and whole-second ticks are out of
+  reach of the simulation time. Changes between 10 us and 20 us are tested.
+- The readings that the statistics model takes where the Allan, ensemble and
+  servo notes leave a choice are listed in ``dv/model/QUESTIONS_STAT.rst``.
+  They are not yet settled in the specification.
+
+Limitations
+-----------
+
+- An output's first pulse after enable is at the next whole second plus its
+  phase, so an output with a short period waits up to a second.
+- Steps of the time of day must come at least 1,024 cycles apart, so that at
+  most two step generations meet in the reorder buffer.
+- At the reset value of the Allan floor (2^-100) a member clamped to the
+  floor gets a k-sigma threshold near zero, and ordinary noise trips the
+  step test. The host sets the floor near the real variance.
+- When GNSS noise swamps a frequency step (for example 2 ns at 10 us), the
+  innovations cannot tell which member stepped.
