@@ -25,6 +25,23 @@ module skd_alu_checker #(
 
   localparam STACK_DEPTH = 4;
 
+  // QUIET AFTER RESET
+  // Nothing is in flight after reset, so no register is written and no flag
+  // is raised until the first program start.
+  logic idle_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      idle_since_reset <= 1'b1;
+    end else if (program_start) begin
+      idle_since_reset <= 1'b0;
+    end
+  end
+
+  a_quiet_after_reset : assert property (
+    @(posedge clk) disable iff (rst)
+    idle_since_reset |-> !write_a_en && !write_l_en && !saturation);
+
   // RUN LENGTH
   // The checker counts the cycles of every run itself, from the cycle after
   // the accepted start to the cycle in which the run ends.
