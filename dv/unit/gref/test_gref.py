@@ -591,6 +591,8 @@ async def tracking_cases(dut):
     for index in range(12):
         await good_epoch(f"return {index}", offset=drift if m.mode != MODE_TRACK else phase, predict=drift)
         drift = phase if m.mode == MODE_ACQUIRE else drift
+        extra = await bench.read_ls(0x045)
+        assert extra == m.hold_extra, f"holdover widening {extra}, expected {m.hold_extra}"
     assert m.mode == MODE_TRACK
     assert sum(1 for _, kind in bench.events if kind == "lock") == 2
 

@@ -594,6 +594,9 @@ async def registers(dut):
     # status and values in force after reset
     assert await bench.read(STATUS) == 0
     assert await bench.read(BOUND_ACTIVE_HI) == 0
+    for addr in (RATE, STEP_SEC_LO, STEP_SEC_HI, STEP_INTERVALS, STEP_NS, STEP_FRAC,
+                 SLEW_COUNT, SLEW_REM_LO, SLEW_REM_HI):
+        assert await bench.read(addr) == 0, f"reset value at {addr:#x}"
     for word in (3, 4, 5, 6, 7):
         assert await bench.ls_read(word) == 0, f"word {word}"
     # unmapped offsets
