@@ -130,7 +130,8 @@ def main():
         drawn = shuffled(pool["control"], source.name, control)
         drawn += shuffled(pool["data"], source.name, args.count - len(drawn))
 
-        number = sum(1 for line in text.splitlines() if ROW.match(line))
+        # Numbers are never reused, also after a row has left the table.
+        number = max([int(ROW.match(line).group(1)[1:]) for line in text.splitlines() if ROW.match(line)] + [0])
         rows = []
         for place in drawn:
             path, line = place.rsplit(":", 1)
