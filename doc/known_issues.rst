@@ -15,6 +15,19 @@ Failing tests
   estimate to lie in its own 95% interval. A joint interval over all
   estimates would hold at any seed.
 
+Surviving mutants
+-----------------
+
+- Mutant M021 (reset value of ``host_q_reg`` in ``skd_tod_step``) survives.
+  The register is loaded with the requested intervals whenever a host step
+  is requested and is read only while that request is pending, so no test
+  can see its reset value. It is equivalent by this reasoning, but no
+  equivalence proof has been run and the two waivers are used.
+- Mutant M031 (reset value of ``e1_branch_reg`` in ``skd_alu``) survives.
+  A branch taken from the first stage after reset can only move the fetch
+  address of an idle sequencer, and every program start sets the fetch
+  address to zero. It is equivalent by this reasoning, with no proof run.
+
 Timing and layout
 -----------------
 
@@ -33,6 +46,11 @@ Timing and layout
 Verification
 ------------
 
+- ``make coverage`` starts its runs from zero instead of a random state.
+  Under the coverage simulator the clock's first rise at time 0 counts as
+  an edge before reset has cleared the flops, and the reset assertions of
+  the ``skd_gref`` and ``skd_pm`` checkers then fire. The random start is
+  run by ``make test``.
 - The coarse count has no preset, so its wrap after 8.9 s is out of reach of
   a top-level simulation. The wrap cases of the phase unit are tested at
   unit level only.

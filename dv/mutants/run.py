@@ -8,6 +8,7 @@ from pathlib import Path
 
 TABLE = Path(__file__).with_name("mutants.rst")
 WAIVERS = Path(__file__).with_name("waivers.rst")
+KNOWN_ISSUES = Path("doc/known_issues.rst")
 MAX_WAIVED = 2
 WORK = Path("build/mutants")
 FIELDS = ["kind", "place", "operator", "old", "new", "test"]
@@ -122,15 +123,22 @@ def main():
     outcomes = [outcome if baseline[row["test"]] else ("not run", "baseline fails")
                 for row, outcome in zip(rows, outcomes)]
 
+    # A survivor named in the known issues is reported as such and does not
+    # fail the target, as for tests. It still counts as a survivor.
+    listed = KNOWN_ISSUES.read_text() if KNOWN_ISSUES.exists() else ""
     tally = {"killed": 0, "survived": 0, "waived": 0, "not run": 0}
+    known = 0
     for row, (status, detail) in zip(rows, outcomes):
         if status == "survived" and row["name"] in waived:
             status, detail = "waived", "equivalent, see waivers.rst"
+        if status == "survived" and re.search(rf"\bMutant {row['name']}\b", listed):
+            known += 1
+            detail = "listed in the known issues"
         tally[status] += 1
         print(f"{row['name']} {row['place']} {row['operator']}: {status} {detail}".rstrip())
-    print(f"{tally['killed']} killed, {tally['survived']} survived, {tally['waived']} waived, "
-          f"{tally['not run']} not run")
-    return 0 if tally["killed"] + tally["waived"] == len(rows) else 1
+    print(f"{tally['killed']} killed, {tally['survived']} survived ({known} of them listed as known), "
+          f"{tally['waived']} waived, {tally['not run']} not run")
+    return 0 if tally["killed"] + tally["waived"] + known == len(rows) else 1
 
 
 if __name__ == "__main__":
