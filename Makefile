@@ -30,7 +30,7 @@ LIBRARY_PARAMS_skd_ram_1rw  := DEPTH=4608 WIDTH=80 ADDR_W=13
 LIBRARY_PARAMS_skd_ram_1r1w := DEPTH=300 WIDTH=100 ADDR_W=9
 
 help:
-	@echo "targets: test coverage lint elab formal mutants unit-NAME top-NAME"
+	@echo "targets: test coverage lint elab formal mutants unit-NAME top-NAME long-NAME"
 	@echo "suites: $(SUITES)"
 
 # SUITES
@@ -41,6 +41,10 @@ unit-%:
 
 top-%:
 	+@$(MAKE) --no-print-directory suite SUITE=$@ SUITE_DIR=dv/top/$*
+
+# Long runs outside CI (500-epoch and full calibration cases).
+long-%:
+	+@$(MAKE) --no-print-directory suite SUITE=$@ SUITE_DIR=dv/top/$*/long
 
 test:
 	@rm -rf $(BUILD)/sim/*/*/counts $(BUILD)/sim/*/variants
