@@ -9,5 +9,4 @@ ifeq ($(VARIANT),long)
 PARAMS      := N_IN=4 N_OUT=2 N_TAU=11
 TEST_MODULE := test_loop_long
 TIMEOUT     := 14400
-KNOWN_FAIL  := test_steady_state test_outage_holdover_return test_b_step_with_cap
 endif
