@@ -1,8 +1,9 @@
 import random
 
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge
 
 from testbench import reset, start_clock
+from window_ports import WindowPorts
 
 MASK64 = (1 << 64) - 1
 FLOOR_RESET = 0x0D800000
@@ -221,7 +222,7 @@ class AvarStateModel:
         return 1
 
 
-class AvarBench:
+class AvarBench(WindowPorts):
     """Drives skd_avar through its load/store port and host window."""
 
     def __init__(self, dut, seed=1):
@@ -271,42 +272,3 @@ class AvarBench:
         await FallingEdge(dut.clk)
         dut.s_ls_wr.value = 0
         self.model.write(addr, data & MASK64)
-
-    async def ls_read(self, addr, check=True):
-        dut = self.dut
-        dut.s_ls_rd.value = 1
-        dut.s_ls_addr.value = addr
-        expected = self.model.read(addr)
-        await FallingEdge(dut.clk)
-        dut.s_ls_rd.value = 0
-        assert int(dut.s_ls_rdata.value) == 0, "read data one cycle early"
-        await FallingEdge(dut.clk)
-        value = int(dut.s_ls_rdata.value)
-        if check:
-            assert value == expected, f"ls {addr:#05x}: {value:#x}, expected {expected:#x}"
-        await FallingEdge(dut.clk)
-        assert int(dut.s_ls_rdata.value) == 0, "read data held past its cycle"
-        return value
-
-    async def reg(self, offset, data=None):
-        dut = self.dut
-        write = data is not None
-        dut.s_reg_req.value = 1
-        dut.s_reg_write.value = int(write)
-        dut.s_reg_addr.value = offset
-        dut.s_reg_wdata.value = data or 0
-        if write:
-            expected = (0, self.model.host_write(offset, data))
-        else:
-            expected = self.model.host_read(offset)
-        await FallingEdge(dut.clk)
-        dut.s_reg_req.value = 0
-        for _ in range(16):
-            await ReadOnly()
-            if int(dut.s_reg_ack.value):
-                got = (int(dut.s_reg_rdata.value), int(dut.s_reg_err.value))
-                await FallingEdge(dut.clk)
-                assert got == expected, f"reg {offset:#05x}: {got}, expected {expected}"
-                return got
-            await FallingEdge(dut.clk)
-        raise AssertionError(f"no acknowledge for register {offset:#05x}")
