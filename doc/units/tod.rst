@@ -177,6 +177,13 @@ has caught up. It resumes at the first target after the new time provided
 that the catch-up ends before that target, which holds while the period
 exceeds 6 x P times the number of skipped targets.
 
+An output compares the seconds of its targets with those of T modulo 2^16.
+A new target lies less than two seconds ahead of T, and the whole seconds and
+intervals of a step move T and the targets together, so only remainder steps
+leave a target behind. A target more than 2^15 s behind T would be taken as
+one ahead of it and wait for the seconds to come round. That takes tens of
+thousands of remainder steps of nearly a second during one catch-up.
+
 Snapshot
 --------
 

@@ -138,7 +138,10 @@ module skd_tod #(
   wire [47:0] tframe_sec;
   wire [29:0] tframe_ns;
   wire [15:0] tframe_frac;
+  // The pulse outputs compare seconds modulo 2^16.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [47:0] gframe_sec;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [29:0] gframe_ns;
   wire [15:0] gframe_frac;
   wire stepped;
@@ -165,8 +168,8 @@ module skd_tod #(
   wire [47:0] total_offset_sec;
   wire [29:0] total_offset_ns;
   wire [15:0] total_offset_frac;
-  wire [47:0] shift_offset_sec;
-  wire [29:0] shift_offset_ns;
+  wire [15:0] shift_sec_less;
+  wire [29:0] shift_neg_ns;
   wire offset_switch;
   wire shift_apply;
   wire [47:0] shift_sec;
@@ -479,8 +482,8 @@ module skd_tod #(
       .total_offset_sec (total_offset_sec),
       .total_offset_ns  (total_offset_ns),
       .total_offset_frac(total_offset_frac),
-      .shift_offset_sec (shift_offset_sec),
-      .shift_offset_ns  (shift_offset_ns),
+      .shift_sec_less   (shift_sec_less),
+      .shift_neg_ns     (shift_neg_ns),
       .offset_switch    (offset_switch),
       .shift_apply      (shift_apply),
       .shift_sec        (shift_sec),
@@ -501,13 +504,13 @@ module skd_tod #(
       skd_tod_pulse u_pulse (
           .clk             (clk),
           .rst             (rst),
-          .time_sec        (gframe_sec),
+          .time_sec        (gframe_sec[15:0]),
           .time_ns         (gframe_ns),
           .time_frac       (gframe_frac),
           .stepped         (stepped),
-          .tod_sec         (tod_time[`SKD_TIME_W-1:`SKD_TIME_SEC_LSB]),
-          .shift_sec       (shift_offset_sec),
-          .shift_ns        (shift_offset_ns),
+          .tod_sec         (tod_time[`SKD_TIME_SEC_LSB+:16]),
+          .shift_sec_less  (shift_sec_less),
+          .shift_neg_ns    (shift_neg_ns),
           .period_write    (out_period_write[out_index]),
           .phase_ns_write  (out_phase_ns_write[out_index]),
           .phase_frac_write(out_phase_frac_write[out_index]),

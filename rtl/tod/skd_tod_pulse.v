@@ -4,15 +4,15 @@ module skd_tod_pulse (
     input wire rst,
 
     // GRID-FRAME TIME AT STAGE 8
-    input wire [47:0] time_sec,
+    input wire [15:0] time_sec,
     input wire [29:0] time_ns,
     input wire [15:0] time_frac,
     input wire        stepped,
 
     // TIME OF DAY AND SHIFT OFFSET FOR THE FIRST TARGET
-    input wire [47:0] tod_sec,
-    input wire [47:0] shift_sec,
-    input wire [29:0] shift_ns,
+    input wire [15:0] tod_sec,
+    input wire [15:0] shift_sec_less,  // shift seconds, less one unless the ns are zero
+    input wire [29:0] shift_neg_ns,    // (10^9 - shift ns) modulo 10^9
 
     // CONFIGURATION
     input  wire        period_write,
@@ -37,14 +37,20 @@ module skd_tod_pulse (
 );
 
   localparam [31:0] NS_PER_SEC = 32'd1000000000;
-  localparam [29:0] NS_PER_SEC_30 = 30'd1000000000;
   localparam [29:0] RESET_PERIOD = 30'd1000000000;
   localparam [29:0] MIN_PERIOD = 30'd1000;
-  // Half a code step (P/512) in units of 2^-16 ns / 512, and one code
-  // step times two in the same units.
-  localparam [29:0] HALF_STEP_SCALED = 30'd136533;
+  // 2^30 - 10^9, so that a sum at or past 10^9 carries into bit 30
+  localparam [29:0] WRAP_BIAS = 30'd73741824;
+  // Time of day from which a target in the next second can be near
+  localparam [29:0] NS_LATE = 30'd999999997;
+  // The code is floor(E / 273066) with E = 512 d + 136533 for a lead d of
+  // the target, taken as floor((w K + CODE_BIAS) / 2^35) with w = d + 266,
+  // which is exact for every w below 2^18. E has 341 in its low nine bits,
+  // and CODE_BIAS is floor(341 K / 512).
   localparam signed [19:0] PASSED_LIMIT = -20'sd267;
+  localparam [19:0] LEAD_OFFSET = 20'd266;
   localparam [25:0] CODE_K = 26'd64424667;  // ceil(2^44 / 273066)
+  localparam [31:0] CODE_BIAS = 32'd42907834;
 
   // PERIOD CHECK
   // A period divides 10^9 ns when it is 2^a 5^b with a and b up to 9.
@@ -78,7 +84,6 @@ module skd_tod_pulse (
 
   // CONFIGURATION
   reg [29:0] period_reg;
-  reg [29:0] period_gap_reg;  // 10^9 - period
   reg [29:0] phase_ns_reg;
   reg [15:0] phase_frac_reg;
   reg [15:0] width_reg;
@@ -88,55 +93,39 @@ module skd_tod_pulse (
 
   // FIRST TARGET
   reg [2:0] start_reg;
-  reg [47:0] start_sec_reg;
-  reg [30:0] start_diff_reg;
-  reg [29:0] start_ns_reg;
-  reg [24:0] start_m1_lo_reg;
-  reg [23:0] start_m1_hi_reg;
-  reg [24:0] start_lo_reg;
+  reg [15:0] start_sec_reg;
+  reg start_add_reg;  // start_reg is 2
+  reg start_add_high_reg;  // start_reg is 3
 
-  // TARGET
-  reg [47:0] target_sec_reg;
-  reg [47:0] target_m1_reg;
+  // TARGET, SECONDS MODULO 2^16
+  reg [15:0] target_sec_reg;
   reg [29:0] target_ns_reg;
   reg [15:0] target_frac_reg;
   reg generation_reg;
 
-  // NEXT TARGET, FOUR STAGES
+  // NEXT TARGET, TWO STAGES
   reg [14:0] plus1_plain_reg;
   reg plus1_plain_carry_reg;
   reg [14:0] plus1_wrapped_reg;
-  reg plus1_wrapped_carry_reg;
+  reg [1:0] plus1_wrapped_carry_reg;
   reg [14:0] plus1_high_reg;
-  reg [47:0] plus1_sec_reg;
-  reg [47:0] plus1_m1_reg;
-  reg [29:0] plus2_ns_reg;
-  reg plus2_wrap_reg;
-  reg [47:0] plus2_sec_reg;
-  reg [47:0] plus2_m1_reg;
-  reg [29:0] plus3_ns_reg;
-  reg [24:0] plus3_lo_reg;
-  reg [23:0] plus3_hi_reg;
-  reg [47:0] plus3_m1_reg;
   reg [29:0] plus_ns_reg;
-  reg [47:0] plus_sec_reg;
-  reg [47:0] plus_m1_reg;
+  reg plus_wrap_reg;
 
   // COMPARE, STAGES 9 TO 13
-  reg hi_eq0_reg;
-  reg lo_eq0_reg;
-  reg hi_eq1_reg;
-  reg lo_eq1_reg;
-  reg hi_lt_reg;
-  reg lo_lt_reg;
-  reg [30:0] ns_diff_reg;
+  reg [15:0] sec_diff_reg;
+  reg [15:0] ns_lo_diff_reg;
+  reg [15:0] ns_hi_diff_reg;
   reg [16:0] frac_diff_reg;
+  reg time_late_reg;
+  reg target_early_reg;
   reg [4:0] generation_pipe_reg;
   reg [3:0] stepped_pipe_reg;
   reg eq_s10_reg;
   reg lt_s10_reg;
-  reg [31:0] ns_diff_s10_reg;
-  reg [16:0] frac_diff_s10_reg;
+  reg ns_low_s10_reg;
+  reg ns_high_s10_reg;
+  reg [19:0] small_s10_reg;
   reg eq_s11_reg;
   reg lt_s11_reg;
   reg ns_low_s11_reg;
@@ -144,22 +133,24 @@ module skd_tod_pulse (
   reg [19:0] small_s11_reg;
   reg passed_s12_reg;
   reg big_s12_reg;
-  reg [26:0] scaled_s12_reg;
+  reg [17:0] lead_s12_reg;
   reg passed_s13_reg;
 
   // CODE, STAGES 13 TO 16
-  reg [15:0] pp0_reg;
-  reg [25:0] pp1_reg;
-  reg [26:0] pp2_reg;
-  reg [20:0] pp3_reg;
+  reg [17:0] prod_00_reg;  // w[8:0] K[8:0]
+  reg [17:0] prod_01_reg;  // w[8:0] K[17:9]
+  reg [17:0] prod_10_reg;  // w[17:9] K[8:0]
+  reg [16:0] prod_02_reg;  // w[8:0] K[25:18]
+  reg [17:0] prod_11_reg;  // w[17:9] K[17:9]
+  reg [16:0] prod_12_reg;  // w[17:9] K[25:18]
   reg big_s13_reg;
-  reg [15:0] pp0_s14_reg;
-  reg [27:0] mid_s14_reg;
-  reg [20:0] pp3_s14_reg;
+  reg [1:0] low_carry_reg;
+  reg [18:0] mid_sum_reg;
+  reg [13:0] high_sum_s14_reg;
   reg big_s14_reg;
   reg issue_s14_reg;
-  reg low_s15_reg;
-  reg [21:0] high_s15_reg;
+  reg [2:0] mid_carry_reg;
+  reg [13:0] high_sum_s15_reg;
   reg big_s15_reg;
   reg issue_s15_reg;
 
@@ -169,38 +160,47 @@ module skd_tod_pulse (
   reg [15:0] width_count_reg;
   reg skipped_reg;
 
-  // FIRST TARGET
-  wire start_borrow = start_diff_reg[30];
-  wire [29:0] start_wrapped = start_diff_reg[29:0] + NS_PER_SEC_30;
-  wire [24:0] start_m1_lo = {1'b0, start_sec_reg[23:0]} + {1'b0, ~shift_sec[23:0]} +
-      {24'd0, ~start_borrow};
-  wire [23:0] start_m1_hi = start_sec_reg[47:24] + ~shift_sec[47:24] + {23'd0, start_m1_lo_reg[24]};
-  wire [24:0] start_lo = {1'b0, start_m1_lo_reg[23:0]} + 25'd1;
-
   // NEXT TARGET
-  // The next nanosecond value is the target plus the period, or that less
-  // 10^9 when the target is at or past 10^9 - period. Both are formed in
-  // 15-bit halves, and the carry out of the second difference is the wrap.
-  wire [15:0] plus_plain_lo = {1'b0, target_ns_reg[14:0]} + {1'b0, period_reg[14:0]};
-  wire [15:0] plus_wrapped_lo = {1'b0, target_ns_reg[14:0]} + {1'b0, ~period_gap_reg[14:0]} + 16'd1;
-  wire [14:0] plus_plain_hi = plus1_high_reg + period_reg[29:15] + {14'd0, plus1_plain_carry_reg};
-  wire [15:0] plus_wrapped_hi = {1'b0, plus1_high_reg} + {1'b0, ~period_gap_reg[29:15]} +
-      {15'd0, plus1_wrapped_carry_reg};
+  // The adder forms the target plus the period, or for the first target the
+  // phase plus the negated shift. Both sums are formed in 15-bit halves, once
+  // as they are and once with 2^30 - 10^9 added, and bit 30 of the second
+  // is the wrap past 10^9.
+  wire [29:0] plus_base = start_add_reg ? phase_ns_reg : target_ns_reg;
+  wire [14:0] plus_addend = start_add_reg ? shift_neg_ns[14:0] : period_reg[14:0];
+  wire [14:0] plus_addend_high = start_add_high_reg ? shift_neg_ns[29:15] : period_reg[29:15];
+  wire [15:0] plus_plain_lo = {1'b0, plus_base[14:0]} + {1'b0, plus_addend};
+  wire [16:0] plus_wrapped_lo = {2'b0, plus_base[14:0]} + {2'b0, plus_addend} +
+      {2'b0, WRAP_BIAS[14:0]};
+  wire [14:0] plus_plain_hi = plus1_high_reg + plus_addend_high + {14'd0, plus1_plain_carry_reg};
+  wire [15:0] plus_wrapped_hi = {1'b0, plus1_high_reg} + {1'b0, plus_addend_high} +
+      {1'b0, WRAP_BIAS[29:15]} + {14'd0, plus1_wrapped_carry_reg};
   wire plus_wrap = plus_wrapped_hi[15];
-  wire [24:0] plus_lo = {1'b0, plus2_sec_reg[23:0]} + {24'd0, plus2_wrap_reg};
 
   // COMPARE
-  wire [31:0] ns_diff_wrapped = {ns_diff_reg[30], ns_diff_reg} + NS_PER_SEC;
-  wire [31:0] ns_diff_sel = (hi_eq1_reg & lo_eq1_reg) ? ns_diff_wrapped :
-      {ns_diff_reg[30], ns_diff_reg};
-  wire ns_low = ns_diff_s10_reg[31] & (ns_diff_s10_reg != 32'hFFFF_FFFF);
-  wire ns_high = ~ns_diff_s10_reg[31] & (ns_diff_s10_reg[30:2] != 29'd0);
-  wire [19:0] small_sum = {ns_diff_s10_reg[2], ns_diff_s10_reg[2:0], 16'd0} +
-      {{3{frac_diff_s10_reg[16]}}, frac_diff_s10_reg};
+  // The nanosecond difference target - time is kept as a high half H and a
+  // low half L with its borrow, and only tested against the window around
+  // zero, so it is never carried across the halves. A target in the next
+  // second can only be within 4 ns of a time at or past NS_LATE, and since
+  // 10^9 is a multiple of 8 its low bits are those of the plain difference.
+  wire borrow = ns_lo_diff_reg[15];
+  wire [14:0] ns_low_half = ns_lo_diff_reg[14:0];
+  wire hi_zero = (ns_hi_diff_reg == 16'd0);
+  wire hi_one = (ns_hi_diff_reg == 16'd1);
+  wire hi_ones = (ns_hi_diff_reg == 16'hFFFF);
+  wire ns_negative = ns_hi_diff_reg[15] | (hi_zero & borrow);
+  wire ns_high_zero = borrow ? hi_one : hi_zero;
+  wire ns_high_ones = borrow ? hi_zero : hi_ones;
+  wire same_low = ns_negative & ~(ns_high_ones & (&ns_low_half));
+  wire same_high = ~ns_negative & (~ns_high_zero | (ns_low_half[14:2] != 13'd0));
+  wire next_high = ~(time_late_reg & target_early_reg) | ns_low_half[2];
+  wire sec_same = (sec_diff_reg == 16'd0);
+  wire sec_next = (sec_diff_reg == 16'd1);
+  wire [19:0] small_sum = {ns_low_half[2], ns_low_half[2:0], 16'd0} +
+      {{3{frac_diff_reg[16]}}, frac_diff_reg};
   wire small_passed = ($signed(small_s11_reg) <= PASSED_LIMIT);
   wire passed_now = lt_s11_reg | (eq_s11_reg & (ns_low_s11_reg | (~ns_high_s11_reg & small_passed)));
-  wire [29:0] scaled_now = {{10{small_s11_reg[19]}}, small_s11_reg} * 30'sd512 + HALF_STEP_SCALED;
-  wire big_now = ~passed_now & (~eq_s11_reg | ns_high_s11_reg | (scaled_now[29:27] != 3'd0));
+  wire [19:0] lead_now = small_s11_reg + LEAD_OFFSET;
+  wire big_now = ~passed_now & (~eq_s11_reg | ns_high_s11_reg | (lead_now[19:18] != 2'd0));
 
   // DECISION
   wire pair_valid = enable_reg & (start_reg == 3'd0) & (generation_pipe_reg[4] == generation_reg) &
@@ -210,22 +210,33 @@ module skd_tod_pulse (
   wire advance = skip_now | issue_now;
 
   // CODE
-  // Nothing is added below bit 16 of the product, so the low half of the
-  // lowest partial product and of the low sum only give the carry.
+  // w K is formed from 9-bit by 9-bit partial products, which are then
+  // summed with the bias in 16-bit segments, one carry a stage.
+  // The partial products are placed at their weights in 48-bit words, of
+  // which each segment sum takes its slice. Only the carry of the low
+  // segment is kept, and the code is taken from 2^35 up.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] pp0_full = scaled_s12_reg[15:0] * CODE_K[15:0];
-  wire [16:0] low_sum = {1'b0, pp0_s14_reg} + {1'b0, mid_s14_reg[15:0]};
+  wire [47:0] part_00 = {30'd0, prod_00_reg};
+  wire [47:0] part_01 = {21'd0, prod_01_reg, 9'd0};
+  wire [47:0] part_10 = {21'd0, prod_10_reg, 9'd0};
+  wire [47:0] part_02 = {13'd0, prod_02_reg, 18'd0};
+  wire [47:0] part_11 = {12'd0, prod_11_reg, 18'd0};
+  wire [47:0] part_12 = {4'd0, prod_12_reg, 27'd0};
+  wire [47:0] part_bias = {16'd0, CODE_BIAS};
+  wire [17:0] low_sum = {2'd0, part_00[15:0]} + {2'd0, part_01[15:0]} + {2'd0, part_10[15:0]} +
+      {2'd0, part_bias[15:0]};
+  wire [18:0] mid_carried = mid_sum_reg + {17'd0, low_carry_reg};
+  wire [13:0] code_top = high_sum_s15_reg + {11'd0, mid_carry_reg};
   /* verilator lint_on UNUSEDSIGNAL */
-  // Only the bits from 2^44 up form the code.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [21:0] code_top = high_s15_reg + {21'd0, low_s15_reg};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] code_now = (big_s15_reg | code_top[20]) ? 8'd255 : code_top[19:12];
+  wire [18:0] mid_sum = {3'd0, part_00[31:16]} + {3'd0, part_01[31:16]} +
+      {3'd0, part_10[31:16]} + {3'd0, part_02[31:16]} + {3'd0, part_11[31:16]} +
+      {3'd0, part_12[31:16]} + {3'd0, part_bias[31:16]};
+  wire [13:0] high_sum = part_02[45:32] + part_11[45:32] + part_12[45:32];
+  wire [7:0] code_now = (big_s15_reg | code_top[11]) ? 8'd255 : code_top[10:3];
 
   always @(posedge clk) begin
     if (rst) begin
       period_reg              <= RESET_PERIOD;
-      period_gap_reg          <= 30'd0;
       phase_ns_reg            <= 30'd0;
       phase_frac_reg          <= 16'd0;
       width_reg               <= 16'd1;
@@ -233,49 +244,33 @@ module skd_tod_pulse (
       skip_count_reg          <= 32'd0;
       error_reg               <= 1'b0;
       start_reg               <= 3'd0;
-      start_sec_reg           <= 48'd0;
-      start_diff_reg          <= 31'd0;
-      start_ns_reg            <= 30'd0;
-      start_m1_lo_reg         <= 25'd0;
-      start_m1_hi_reg         <= 24'd0;
-      start_lo_reg            <= 25'd0;
-      target_sec_reg          <= 48'd0;
-      target_m1_reg           <= 48'd0;
+      start_sec_reg           <= 16'd0;
+      start_add_reg           <= 1'b0;
+      start_add_high_reg      <= 1'b0;
+      target_sec_reg          <= 16'd0;
       target_ns_reg           <= 30'd0;
       target_frac_reg         <= 16'd0;
       generation_reg          <= 1'b0;
       plus1_plain_reg         <= 15'd0;
       plus1_plain_carry_reg   <= 1'b0;
       plus1_wrapped_reg       <= 15'd0;
-      plus1_wrapped_carry_reg <= 1'b0;
+      plus1_wrapped_carry_reg <= 2'd0;
       plus1_high_reg          <= 15'd0;
-      plus1_sec_reg           <= 48'd0;
-      plus1_m1_reg            <= 48'd0;
-      plus2_ns_reg            <= 30'd0;
-      plus2_wrap_reg          <= 1'b0;
-      plus2_sec_reg           <= 48'd0;
-      plus2_m1_reg            <= 48'd0;
-      plus3_ns_reg            <= 30'd0;
-      plus3_lo_reg            <= 25'd0;
-      plus3_hi_reg            <= 24'd0;
-      plus3_m1_reg            <= 48'd0;
       plus_ns_reg             <= 30'd0;
-      plus_sec_reg            <= 48'd0;
-      plus_m1_reg             <= 48'd0;
-      hi_eq0_reg              <= 1'b0;
-      lo_eq0_reg              <= 1'b0;
-      hi_eq1_reg              <= 1'b0;
-      lo_eq1_reg              <= 1'b0;
-      hi_lt_reg               <= 1'b0;
-      lo_lt_reg               <= 1'b0;
-      ns_diff_reg             <= 31'd0;
+      plus_wrap_reg           <= 1'b0;
+      sec_diff_reg            <= 16'd0;
+      ns_lo_diff_reg          <= 16'd0;
+      ns_hi_diff_reg          <= 16'd0;
       frac_diff_reg           <= 17'd0;
+      time_late_reg           <= 1'b0;
+      target_early_reg        <= 1'b0;
       generation_pipe_reg     <= 5'd0;
       stepped_pipe_reg        <= 4'd0;
       eq_s10_reg              <= 1'b0;
       lt_s10_reg              <= 1'b0;
-      ns_diff_s10_reg         <= 32'd0;
-      frac_diff_s10_reg       <= 17'd0;
+      ns_low_s10_reg          <= 1'b0;
+      ns_high_s10_reg         <= 1'b0;
+      small_s10_reg           <= 20'd0;
       eq_s11_reg              <= 1'b0;
       lt_s11_reg              <= 1'b0;
       ns_low_s11_reg          <= 1'b0;
@@ -283,20 +278,22 @@ module skd_tod_pulse (
       small_s11_reg           <= 20'd0;
       passed_s12_reg          <= 1'b0;
       big_s12_reg             <= 1'b0;
-      scaled_s12_reg          <= 27'd0;
+      lead_s12_reg            <= 18'd0;
       passed_s13_reg          <= 1'b0;
-      pp0_reg                 <= 16'd0;
-      pp1_reg                 <= 26'd0;
-      pp2_reg                 <= 27'd0;
-      pp3_reg                 <= 21'd0;
+      prod_00_reg             <= 18'd0;
+      prod_01_reg             <= 18'd0;
+      prod_10_reg             <= 18'd0;
+      prod_02_reg             <= 17'd0;
+      prod_11_reg             <= 18'd0;
+      prod_12_reg             <= 17'd0;
       big_s13_reg             <= 1'b0;
-      pp0_s14_reg             <= 16'd0;
-      mid_s14_reg             <= 28'd0;
-      pp3_s14_reg             <= 21'd0;
+      low_carry_reg           <= 2'd0;
+      mid_sum_reg             <= 19'd0;
+      high_sum_s14_reg        <= 14'd0;
       big_s14_reg             <= 1'b0;
       issue_s14_reg           <= 1'b0;
-      low_s15_reg             <= 1'b0;
-      high_s15_reg            <= 22'd0;
+      mid_carry_reg           <= 3'd0;
+      high_sum_s15_reg        <= 14'd0;
       big_s15_reg             <= 1'b0;
       issue_s15_reg           <= 1'b0;
       pulse_reg               <= 1'b0;
@@ -310,7 +307,6 @@ module skd_tod_pulse (
       if (period_write && period_ok) begin
         period_reg <= write_period;
       end
-      period_gap_reg <= NS_PER_SEC_30 - period_reg;
       if (phase_ns_write && phase_ok) begin
         phase_ns_reg <= write_data[29:0];
       end
@@ -337,22 +333,20 @@ module skd_tod_pulse (
       end else if (start_reg != 3'd0) begin
         start_reg <= (start_reg == 3'd4) ? 3'd0 : start_reg + 3'd1;
       end
-      start_diff_reg  <= {1'b0, phase_ns_reg} - {1'b0, shift_ns};
-      start_ns_reg    <= start_borrow ? start_wrapped : start_diff_reg[29:0];
-      start_m1_lo_reg <= start_m1_lo;
-      start_m1_hi_reg <= start_m1_hi;
-      start_lo_reg    <= start_lo;
+      start_add_reg      <= (start_reg == 3'd1) && !enable_write;
+      start_add_high_reg <= start_add_reg && !enable_write;
+      if (start_add_reg && !enable_write) begin
+        start_sec_reg <= start_sec_reg - shift_sec_less;
+      end
 
       // TARGET
       if (start_reg == 3'd4) begin
-        target_sec_reg  <= {start_m1_hi_reg + {23'd0, start_lo_reg[24]}, start_lo_reg[23:0]};
-        target_m1_reg   <= {start_m1_hi_reg, start_m1_lo_reg[23:0]};
-        target_ns_reg   <= start_ns_reg;
+        target_sec_reg  <= start_sec_reg + {15'd0, plus_wrap_reg};
+        target_ns_reg   <= plus_ns_reg;
         target_frac_reg <= phase_frac_reg;
         generation_reg  <= ~generation_reg;
       end else if (advance) begin
-        target_sec_reg <= plus_sec_reg;
-        target_m1_reg  <= plus_m1_reg;
+        target_sec_reg <= target_sec_reg + {15'd0, plus_wrap_reg};
         target_ns_reg  <= plus_ns_reg;
         generation_reg <= ~generation_reg;
       end
@@ -361,67 +355,59 @@ module skd_tod_pulse (
       plus1_plain_reg <= plus_plain_lo[14:0];
       plus1_plain_carry_reg <= plus_plain_lo[15];
       plus1_wrapped_reg <= plus_wrapped_lo[14:0];
-      plus1_wrapped_carry_reg <= plus_wrapped_lo[15];
-      plus1_high_reg <= target_ns_reg[29:15];
-      plus1_sec_reg <= target_sec_reg;
-      plus1_m1_reg <= target_m1_reg;
-      plus2_ns_reg            <= plus_wrap ? {plus_wrapped_hi[14:0], plus1_wrapped_reg} :
+      plus1_wrapped_carry_reg <= plus_wrapped_lo[16:15];
+      plus1_high_reg <= plus_base[29:15];
+      plus_ns_reg             <= plus_wrap ? {plus_wrapped_hi[14:0], plus1_wrapped_reg} :
           {plus_plain_hi, plus1_plain_reg};
-      plus2_wrap_reg <= plus_wrap;
-      plus2_sec_reg <= plus1_sec_reg;
-      plus2_m1_reg <= plus1_m1_reg;
-      plus3_ns_reg <= plus2_ns_reg;
-      plus3_lo_reg <= plus_lo;
-      plus3_hi_reg <= plus2_sec_reg[47:24];
-      plus3_m1_reg <= plus2_wrap_reg ? plus2_sec_reg : plus2_m1_reg;
-      plus_ns_reg <= plus3_ns_reg;
-      plus_sec_reg <= {plus3_hi_reg + {23'd0, plus3_lo_reg[24]}, plus3_lo_reg[23:0]};
-      plus_m1_reg <= plus3_m1_reg;
+      plus_wrap_reg <= plus_wrap;
 
       // COMPARE
-      hi_eq0_reg <= target_sec_reg[47:24] == time_sec[47:24];
-      lo_eq0_reg <= target_sec_reg[23:0] == time_sec[23:0];
-      hi_eq1_reg <= target_m1_reg[47:24] == time_sec[47:24];
-      lo_eq1_reg <= target_m1_reg[23:0] == time_sec[23:0];
-      hi_lt_reg <= target_sec_reg[47:24] < time_sec[47:24];
-      lo_lt_reg <= target_sec_reg[23:0] < time_sec[23:0];
-      ns_diff_reg <= {1'b0, target_ns_reg} - {1'b0, time_ns};
+      sec_diff_reg <= target_sec_reg - time_sec;
+      ns_lo_diff_reg <= {1'b0, target_ns_reg[14:0]} - {1'b0, time_ns[14:0]};
+      ns_hi_diff_reg <= {1'b0, target_ns_reg[29:15]} - {1'b0, time_ns[29:15]};
       frac_diff_reg <= {1'b0, target_frac_reg} - {1'b0, time_frac};
+      time_late_reg <= (time_ns >= NS_LATE);
+      target_early_reg <= (target_ns_reg < 30'd3);
       generation_pipe_reg <= {generation_pipe_reg[3:0], generation_reg};
       stepped_pipe_reg <= {stepped_pipe_reg[2:0], stepped};
 
-      eq_s10_reg <= (hi_eq0_reg & lo_eq0_reg) | (hi_eq1_reg & lo_eq1_reg);
-      lt_s10_reg <= hi_lt_reg | (hi_eq0_reg & lo_lt_reg);
-      ns_diff_s10_reg <= ns_diff_sel;
-      frac_diff_s10_reg <= frac_diff_reg;
+      // Seconds ahead by two or more are far, and behind by any amount up
+      // to 2^15 are passed.
+      eq_s10_reg <= sec_same | sec_next;
+      lt_s10_reg <= sec_diff_reg[15];
+      ns_low_s10_reg <= sec_same & same_low;
+      ns_high_s10_reg <= sec_next ? next_high : same_high;
+      small_s10_reg <= small_sum;
 
       eq_s11_reg <= eq_s10_reg;
       lt_s11_reg <= lt_s10_reg;
-      ns_low_s11_reg <= ns_low;
-      ns_high_s11_reg <= ns_high;
-      small_s11_reg <= small_sum;
+      ns_low_s11_reg <= ns_low_s10_reg;
+      ns_high_s11_reg <= ns_high_s10_reg;
+      small_s11_reg <= small_s10_reg;
 
       passed_s12_reg <= passed_now;
       big_s12_reg <= big_now;
-      scaled_s12_reg <= scaled_now[26:0];
+      lead_s12_reg <= lead_now[17:0];
 
       passed_s13_reg <= passed_s12_reg;
 
       // CODE
-      pp0_reg <= pp0_full[31:16];
-      pp1_reg <= scaled_s12_reg[15:0] * CODE_K[25:16];
-      pp2_reg <= scaled_s12_reg[26:16] * CODE_K[15:0];
-      pp3_reg <= scaled_s12_reg[26:16] * CODE_K[25:16];
+      prod_00_reg <= lead_s12_reg[8:0] * CODE_K[8:0];
+      prod_01_reg <= lead_s12_reg[8:0] * CODE_K[17:9];
+      prod_10_reg <= lead_s12_reg[17:9] * CODE_K[8:0];
+      prod_02_reg <= lead_s12_reg[8:0] * CODE_K[25:18];
+      prod_11_reg <= lead_s12_reg[17:9] * CODE_K[17:9];
+      prod_12_reg <= lead_s12_reg[17:9] * CODE_K[25:18];
       big_s13_reg <= big_s12_reg;
 
-      pp0_s14_reg <= pp0_reg;
-      mid_s14_reg <= {2'b0, pp1_reg} + {1'b0, pp2_reg};
-      pp3_s14_reg <= pp3_reg;
+      low_carry_reg <= low_sum[17:16];
+      mid_sum_reg <= mid_sum;
+      high_sum_s14_reg <= high_sum;
       big_s14_reg <= big_s13_reg;
       issue_s14_reg <= issue_now;
 
-      low_s15_reg <= low_sum[16];
-      high_s15_reg <= {1'b0, pp3_s14_reg} + {10'd0, mid_s14_reg[27:16]};
+      mid_carry_reg <= mid_carried[18:16];
+      high_sum_s15_reg <= high_sum_s14_reg;
       big_s15_reg <= big_s14_reg;
       issue_s15_reg <= issue_s14_reg;
 

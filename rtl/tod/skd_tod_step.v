@@ -27,8 +27,8 @@ module skd_tod_step (
     output wire [47:0] total_offset_sec,
     output wire [29:0] total_offset_ns,
     output wire [15:0] total_offset_frac,
-    output wire [47:0] shift_offset_sec,
-    output wire [29:0] shift_offset_ns,
+    output wire [15:0] shift_sec_less,     // shift seconds, less one unless the ns are zero
+    output wire [29:0] shift_neg_ns,       // (10^9 - shift ns) modulo 10^9
     output wire        offset_switch,
 
     // GRID SHIFT OF THE APPLIED STEP
@@ -81,6 +81,9 @@ module skd_tod_step (
   reg [47:0] new_total_sec_reg;
   reg [29:0] new_total_ns_reg;
   reg [15:0] new_total_frac_reg;
+  reg [15:0] new_sec_less_reg;
+  reg [29:0] new_neg_ns_reg;
+  reg neg_borrow_reg;
 
   // OFFSETS IN FORCE
   reg [47:0] grid_sec_reg;
@@ -88,6 +91,8 @@ module skd_tod_step (
   reg [15:0] grid_frac_reg;
   reg [47:0] shift_sec_off_reg;
   reg [29:0] shift_ns_off_reg;
+  reg [15:0] sec_less_off_reg;
+  reg [29:0] neg_ns_off_reg;
   reg [47:0] total_sec_reg;
   reg [29:0] total_ns_reg;
   reg [15:0] total_frac_reg;
@@ -108,6 +113,11 @@ module skd_tod_step (
   wire pick_host = host_pend_reg;
   wire check_ok = pick_host ? host_ok : loop_ok;
   wire apply_now = (state_reg == STATE_READY) & tick_early & ~interval_switch;
+
+  // NEGATED SHIFT FOR THE PULSE OUTPUTS, TWO HALVES
+  wire shift_ns_zero = (new_shift_ns_reg == 30'd0);
+  wire [15:0] neg_lo = {1'b0, NS_PER_SEC[14:0]} - {1'b0, new_shift_ns_reg[14:0]};
+  wire [14:0] neg_hi = NS_PER_SEC[29:15] - new_shift_ns_reg[29:15] - {14'd0, neg_borrow_reg};
 
   // INTERVALS TIMES THE INTERVAL, MOST SIGNIFICANT BIT FIRST
   wire [29:0] qi_step = {prep_qi_reg[28:0], 1'b0} + (prep_q_reg[Q_W-1] ? active_ns : 30'd0);
@@ -195,11 +205,16 @@ module skd_tod_step (
       new_total_sec_reg    <= 48'd0;
       new_total_ns_reg     <= 30'd0;
       new_total_frac_reg   <= 16'd0;
+      new_sec_less_reg     <= 16'd0;
+      new_neg_ns_reg       <= 30'd0;
+      neg_borrow_reg       <= 1'b0;
       grid_sec_reg         <= 48'd0;
       grid_ns_reg          <= 30'd0;
       grid_frac_reg        <= 16'd0;
       shift_sec_off_reg    <= 48'd0;
       shift_ns_off_reg     <= 30'd0;
+      sec_less_off_reg     <= 16'hFFFF;
+      neg_ns_off_reg       <= 30'd0;
       total_sec_reg        <= 48'd0;
       total_ns_reg         <= 30'd0;
       total_frac_reg       <= 16'd0;
@@ -277,6 +292,17 @@ module skd_tod_step (
             new_shift_sec_reg <= add_sec;
             new_shift_ns_reg  <= add_ns;
           end
+          if (count_reg == 5'd7) begin
+            new_sec_less_reg     <= new_shift_sec_reg[15:0] - {15'd0, shift_ns_zero};
+            new_neg_ns_reg[14:0] <= neg_lo[14:0];
+            neg_borrow_reg       <= neg_lo[15];
+          end
+          if (count_reg == 5'd8) begin
+            new_neg_ns_reg[29:15] <= shift_ns_zero ? 15'd0 : neg_hi;
+            if (shift_ns_zero) begin
+              new_neg_ns_reg[14:0] <= 15'd0;
+            end
+          end
           if (count_reg == 5'd11) begin
             new_total_sec_reg  <= add_sec;
             new_total_ns_reg   <= add_ns;
@@ -298,6 +324,8 @@ module skd_tod_step (
         grid_frac_reg        <= new_grid_frac_reg;
         shift_sec_off_reg    <= new_shift_sec_reg;
         shift_ns_off_reg     <= new_shift_ns_reg;
+        sec_less_off_reg     <= new_sec_less_reg;
+        neg_ns_off_reg       <= new_neg_ns_reg;
         total_sec_reg        <= new_total_sec_reg;
         total_ns_reg         <= new_total_ns_reg;
         total_frac_reg       <= new_total_frac_reg;
@@ -343,8 +371,8 @@ module skd_tod_step (
   assign total_offset_sec  = total_sec_reg;
   assign total_offset_ns   = total_ns_reg;
   assign total_offset_frac = total_frac_reg;
-  assign shift_offset_sec  = shift_sec_off_reg;
-  assign shift_offset_ns   = shift_ns_off_reg;
+  assign shift_sec_less    = sec_less_off_reg;
+  assign shift_neg_ns      = neg_ns_off_reg;
   assign offset_switch     = switch_reg;
   assign shift_apply       = apply_reg;
   assign shift_sec         = applied_sec_reg;
