@@ -46,6 +46,8 @@ module skd_tod_grid (
   localparam [19:0] RESET_US = 20'd10;
   localparam [29:0] RESET_NS = 30'd10000;
   localparam [16:0] RESET_EPS = 17'd100000;
+  localparam [4:0] MUL_START = 5'd22;  // 17 bits, the index and four segments
+  localparam [4:0] MUL_INDEX = 5'd5;
 
   // INTERVAL DECODE
   // An interval divides 10^6 us when it is 2^a 5^b with a and b up to 6.
@@ -132,8 +134,11 @@ module skd_tod_grid (
 
   // STEP SHIFT
   reg [2:0] shift_wait_reg;
-  reg [29:0] shift_cur_ns_reg;
-  reg [16:0] shift_cur_idx_reg;
+  reg [15:0] shift_cur_plain_reg;
+  reg [15:0] shift_cur_wrapped_reg;
+  reg [14:0] shift_cur_high_reg;
+  reg [16:0] shift_cur_down_reg;
+  reg [16:0] shift_cur_up_reg;
   reg [24:0] shift_cur_lo_reg;
   reg shift_cur_wrap_reg;
   reg [23:0] shift_cur_lo2_reg;
@@ -145,8 +150,11 @@ module skd_tod_grid (
   reg [47:0] shift_cur_sec_reg;
   reg [29:0] shift_cur_ns2_reg;
   reg [16:0] shift_cur_idx2_reg;
-  reg [29:0] shift_next_ns_reg;
-  reg [16:0] shift_next_idx_reg;
+  reg [15:0] shift_next_plain_reg;
+  reg [15:0] shift_next_wrapped_reg;
+  reg [14:0] shift_next_high_reg;
+  reg [16:0] shift_next_down_reg;
+  reg [16:0] shift_next_up_reg;
   reg [24:0] shift_next_lo_reg;
   reg shift_next_wrap_reg;
   reg [23:0] shift_next_lo2_reg;
@@ -177,16 +185,13 @@ module skd_tod_grid (
   reg out_change_reg;
 
   // EPOCH NUMBER
-  reg [5:0] mul_count_reg;
-  reg mul_half_reg;
-  reg [15:0] mul_eps_reg;
+  reg [4:0] mul_count_reg;
+  reg [16:0] mul_eps_reg;
   reg [47:0] mul_sec_reg;
   reg [16:0] mul_idx_reg;
-  reg [31:0] mul_lo_reg;
-  reg [31:0] mul_hi_reg;
-  reg mul_carry_reg;
-  reg mul_msb_reg;
-  reg [47:0] mul_addend_reg;
+  reg [63:0] mul_sum_reg;
+  reg [63:0] mul_carry_reg;
+  reg mul_final_carry_reg;
   reg [63:0] epoch_number_reg;
 
   // TICK DECISION
@@ -205,15 +210,23 @@ module skd_tod_grid (
 
   // STEP SHIFT, THREE STAGES
   wire cur_shift_wrap = (cur_idx_reg >= shift_eps_less);
-  wire [29:0] cur_shift_ns = cur_shift_wrap ? cur_ns_reg + shift_ns_less : cur_ns_reg + shift_ns;
-  wire [16:0] cur_shift_idx = cur_shift_wrap ? cur_idx_reg - shift_eps_less :
-      cur_idx_reg + shift_intervals;
+  wire [15:0] cur_shift_plain = {1'b0, cur_ns_reg[14:0]} + {1'b0, shift_ns[14:0]};
+  wire [15:0] cur_shift_wrapped = {1'b0, cur_ns_reg[14:0]} + {1'b0, shift_ns_less[14:0]};
+  wire [15:0] cur_shift_ns_lo = shift_cur_wrap_reg ? shift_cur_wrapped_reg : shift_cur_plain_reg;
+  wire [14:0] cur_shift_ns_hi = shift_cur_high_reg +
+      (shift_cur_wrap_reg ? shift_ns_less[29:15] : shift_ns[29:15]) + {14'd0, cur_shift_ns_lo[15]};
+  wire [16:0] cur_shift_down = cur_idx_reg - shift_eps_less;
+  wire [16:0] cur_shift_up = cur_idx_reg + shift_intervals;
   wire [24:0] cur_shift_lo = {1'b0, cur_sec_reg[23:0]} + {1'b0, shift_sec[23:0]};
   wire [24:0] cur_shift_lo2 = {1'b0, shift_cur_lo_reg[23:0]} + {24'd0, shift_cur_wrap_reg};
   wire next_shift_wrap = (next_idx_reg >= shift_eps_less);
-  wire [29:0] next_shift_ns = next_shift_wrap ? next_ns_reg + shift_ns_less : next_ns_reg + shift_ns;
-  wire [16:0] next_shift_idx = next_shift_wrap ? next_idx_reg - shift_eps_less :
-      next_idx_reg + shift_intervals;
+  wire [15:0] next_shift_plain = {1'b0, next_ns_reg[14:0]} + {1'b0, shift_ns[14:0]};
+  wire [15:0] next_shift_wrapped = {1'b0, next_ns_reg[14:0]} + {1'b0, shift_ns_less[14:0]};
+  wire [15:0] next_shift_ns_lo = shift_next_wrap_reg ? shift_next_wrapped_reg : shift_next_plain_reg;
+  wire [14:0] next_shift_ns_hi = shift_next_high_reg +
+      (shift_next_wrap_reg ? shift_ns_less[29:15] : shift_ns[29:15]) + {14'd0, next_shift_ns_lo[15]};
+  wire [16:0] next_shift_down = next_idx_reg - shift_eps_less;
+  wire [16:0] next_shift_up = next_idx_reg + shift_intervals;
   wire [24:0] next_shift_lo = {1'b0, next_sec_reg[23:0]} + {1'b0, shift_sec[23:0]};
   wire [24:0] next_shift_lo2 = {1'b0, shift_next_lo_reg[23:0]} + {24'd0, shift_next_wrap_reg};
 
@@ -227,13 +240,18 @@ module skd_tod_grid (
   wire [7:0] event_tag = event_product[7:0] + event_idx[7:0];
   wire event_any = event_tick | stepped_s10_reg;
 
-  // EPOCH NUMBER, TWO CYCLES A BIT
-  // The addend of each bit is registered when the bit before it ends.
-  wire [32:0] mul_lo_sum = {1'b0, mul_lo_reg[30:0], 1'b0} + {1'b0, mul_addend_reg[31:0]};
-  wire [31:0] mul_hi_sum = {mul_hi_reg[30:0], mul_msb_reg} + {16'd0, mul_addend_reg[47:32]} +
-      {31'd0, mul_carry_reg};
-  wire [32:0] idx_lo_sum = {1'b0, mul_lo_reg} + {16'd0, mul_idx_reg};
-  wire [31:0] idx_hi_sum = mul_hi_reg + {31'd0, mul_carry_reg};
+  // EPOCH NUMBER
+  // The product is accumulated in carry-save form, one bit of E a cycle from
+  // the top, then the index is added the same way. The two halves are then
+  // added in four 16-bit segments, lowest first, each rotated into the top.
+  wire mul_bits = (mul_count_reg > MUL_INDEX);
+  wire [63:0] mul_x = mul_bits ? {mul_sum_reg[62:0], 1'b0} : mul_sum_reg;
+  wire [63:0] mul_y = mul_bits ? {mul_carry_reg[62:0], 1'b0} : mul_carry_reg;
+  wire [63:0] mul_z = mul_bits ? {16'd0, mul_sec_reg & {48{mul_eps_reg[16]}}} : {47'd0, mul_idx_reg};
+  wire [62:0] mul_majority = (mul_x[62:0] & mul_y[62:0]) | (mul_x[62:0] & mul_z[62:0]) |
+      (mul_y[62:0] & mul_z[62:0]);
+  wire [16:0] mul_segment = {1'b0, mul_sum_reg[15:0]} + {1'b0, mul_carry_reg[15:0]} +
+      {16'd0, mul_final_carry_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -275,8 +293,11 @@ module skd_tod_grid (
       tick_reg               <= 1'b0;
       stepped_s10_reg        <= 1'b0;
       shift_wait_reg         <= 3'd0;
-      shift_cur_ns_reg       <= 30'd0;
-      shift_cur_idx_reg      <= 17'd0;
+      shift_cur_plain_reg    <= 16'd0;
+      shift_cur_wrapped_reg  <= 16'd0;
+      shift_cur_high_reg     <= 15'd0;
+      shift_cur_down_reg     <= 17'd0;
+      shift_cur_up_reg       <= 17'd0;
       shift_cur_lo_reg       <= 25'd0;
       shift_cur_hi_sum_reg   <= 24'd0;
       shift_cur_sec_reg      <= 48'd0;
@@ -294,8 +315,11 @@ module skd_tod_grid (
       shift_next_ns3_reg     <= 30'd0;
       shift_next_idx3_reg    <= 17'd0;
       shift_cur_idx2_reg     <= 17'd0;
-      shift_next_ns_reg      <= 30'd0;
-      shift_next_idx_reg     <= 17'd0;
+      shift_next_plain_reg   <= 16'd0;
+      shift_next_wrapped_reg <= 16'd0;
+      shift_next_high_reg    <= 15'd0;
+      shift_next_down_reg    <= 17'd0;
+      shift_next_up_reg      <= 17'd0;
       shift_next_lo_reg      <= 25'd0;
       shift_next_hi_sum_reg  <= 24'd0;
       shift_next_sec_reg     <= 48'd0;
@@ -316,16 +340,7 @@ module skd_tod_grid (
       out_us_reg             <= RESET_US;
       out_tick_reg           <= 1'b0;
       out_change_reg         <= 1'b0;
-      mul_count_reg          <= 6'd0;
-      mul_half_reg           <= 1'b0;
-      mul_eps_reg            <= 16'd0;
-      mul_sec_reg            <= 48'd0;
-      mul_idx_reg            <= 17'd0;
-      mul_lo_reg             <= 32'd0;
-      mul_hi_reg             <= 32'd0;
-      mul_carry_reg          <= 1'b0;
-      mul_msb_reg            <= 1'b0;
-      mul_addend_reg         <= 48'd0;
+      mul_count_reg          <= 5'd0;
       epoch_number_reg       <= 64'd0;
     end else begin
       // INTERVAL WRITE
@@ -374,26 +389,32 @@ module skd_tod_grid (
       end else if (shift_wait_reg != 3'd0) begin
         shift_wait_reg <= shift_wait_reg - 3'd1;
       end
-      shift_cur_ns_reg <= cur_shift_ns;
-      shift_cur_idx_reg <= cur_shift_idx;
+      shift_cur_plain_reg <= cur_shift_plain;
+      shift_cur_wrapped_reg <= cur_shift_wrapped;
+      shift_cur_high_reg <= cur_ns_reg[29:15];
+      shift_cur_down_reg <= cur_shift_down;
+      shift_cur_up_reg <= cur_shift_up;
       shift_cur_lo_reg <= cur_shift_lo;
       shift_cur_wrap_reg <= cur_shift_wrap;
       shift_cur_hi_sum_reg <= cur_sec_reg[47:24] + shift_sec[47:24];
-      shift_cur_ns2_reg <= shift_cur_ns_reg;
-      shift_cur_idx2_reg <= shift_cur_idx_reg;
+      shift_cur_ns2_reg <= {cur_shift_ns_hi, cur_shift_ns_lo[14:0]};
+      shift_cur_idx2_reg <= shift_cur_wrap_reg ? shift_cur_down_reg : shift_cur_up_reg;
       shift_cur_lo2_reg <= cur_shift_lo2[23:0];
       shift_cur_carry_reg <= shift_cur_lo_reg[24] | cur_shift_lo2[24];
       shift_cur_hi2_reg <= shift_cur_hi_sum_reg;
       shift_cur_ns3_reg <= shift_cur_ns2_reg;
       shift_cur_idx3_reg <= shift_cur_idx2_reg;
       shift_cur_sec_reg <= {shift_cur_hi2_reg + {23'd0, shift_cur_carry_reg}, shift_cur_lo2_reg};
-      shift_next_ns_reg <= next_shift_ns;
-      shift_next_idx_reg <= next_shift_idx;
+      shift_next_plain_reg <= next_shift_plain;
+      shift_next_wrapped_reg <= next_shift_wrapped;
+      shift_next_high_reg <= next_ns_reg[29:15];
+      shift_next_down_reg <= next_shift_down;
+      shift_next_up_reg <= next_shift_up;
       shift_next_lo_reg <= next_shift_lo;
       shift_next_wrap_reg <= next_shift_wrap;
       shift_next_hi_sum_reg <= next_sec_reg[47:24] + shift_sec[47:24];
-      shift_next_ns2_reg <= shift_next_ns_reg;
-      shift_next_idx2_reg <= shift_next_idx_reg;
+      shift_next_ns2_reg <= {next_shift_ns_hi, next_shift_ns_lo[14:0]};
+      shift_next_idx2_reg <= shift_next_wrap_reg ? shift_next_down_reg : shift_next_up_reg;
       shift_next_lo2_reg <= next_shift_lo2[23:0];
       shift_next_carry_reg <= shift_next_lo_reg[24] | next_shift_lo2[24];
       shift_next_hi2_reg <= shift_next_hi_sum_reg;
@@ -460,38 +481,34 @@ module skd_tod_grid (
 
       // EPOCH NUMBER
       if (event_pipe_reg[0]) begin
-        mul_count_reg <= 6'd18;
-        mul_half_reg  <= 1'b0;
-        mul_eps_reg   <= hold_eps_reg[15:0];
-        mul_sec_reg   <= hold_sec_reg;
-        mul_addend_reg <= hold_eps_reg[16] ? hold_sec_reg : 48'd0;
-        mul_idx_reg   <= hold_idx_reg;
-        mul_lo_reg    <= 32'd0;
-        mul_hi_reg    <= 32'd0;
-        mul_carry_reg <= 1'b0;
-      end else if (mul_count_reg > 6'd1) begin
-        mul_half_reg <= ~mul_half_reg;
-        if (!mul_half_reg) begin
-          mul_lo_reg    <= mul_lo_sum[31:0];
-          mul_carry_reg <= mul_lo_sum[32];
-          mul_msb_reg   <= mul_lo_reg[31];
-        end else begin
-          mul_hi_reg    <= mul_hi_sum;
-          mul_carry_reg <= 1'b0;
-          mul_eps_reg   <= {mul_eps_reg[14:0], 1'b0};
-          mul_addend_reg <= mul_eps_reg[15] ? mul_sec_reg : 48'd0;
-          mul_count_reg <= mul_count_reg - 6'd1;
-        end
-      end else if (mul_count_reg == 6'd1) begin
-        mul_half_reg <= ~mul_half_reg;
-        if (!mul_half_reg) begin
-          mul_lo_reg    <= idx_lo_sum[31:0];
-          mul_carry_reg <= idx_lo_sum[32];
-        end else begin
-          epoch_number_reg <= {idx_hi_sum, mul_lo_reg};
-          mul_count_reg    <= 6'd0;
-        end
+        mul_count_reg <= MUL_START;
+      end else if (mul_count_reg != 5'd0) begin
+        mul_count_reg <= mul_count_reg - 5'd1;
       end
+      if (mul_count_reg == 5'd1 && !event_pipe_reg[0]) begin
+        epoch_number_reg <= {mul_segment[15:0], mul_sum_reg[63:16]};
+      end
+    end
+  end
+
+  // EPOCH NUMBER DATAPATH
+  // The operands are loaded at the start, so the accumulator needs no reset.
+  always @(posedge clk) begin
+    if (event_pipe_reg[0]) begin
+      mul_eps_reg         <= hold_eps_reg;
+      mul_sec_reg         <= hold_sec_reg;
+      mul_idx_reg         <= hold_idx_reg;
+      mul_sum_reg         <= 64'd0;
+      mul_carry_reg       <= 64'd0;
+      mul_final_carry_reg <= 1'b0;
+    end else if (mul_count_reg >= MUL_INDEX) begin
+      mul_eps_reg   <= {mul_eps_reg[15:0], 1'b0};
+      mul_sum_reg   <= mul_x ^ mul_y ^ mul_z;
+      mul_carry_reg <= {mul_majority, 1'b0};
+    end else if (mul_count_reg != 5'd0) begin
+      mul_sum_reg         <= {mul_segment[15:0], mul_sum_reg[63:16]};
+      mul_carry_reg       <= {16'd0, mul_carry_reg[63:16]};
+      mul_final_carry_reg <= mul_segment[16];
     end
   end
 
