@@ -50,19 +50,24 @@ module skd_tod_inc (
   reg [DIV_W-1:0] biased_reg;
 
   // BASE AND DERIVED VALUES
+  // The 48-bit fractions are added in 16-bit segments, one a cycle, with
+  // the derived values one segment behind the base. Their operands are
+  // registered a state ahead, so no state decode sits before the adders.
   reg [3:0] base_sub_reg;
-  reg [23:0] base_lo_reg;
+  reg [47:0] base_reg;
   reg base_carry_reg;
-  reg [23:0] base_hi_reg;
   reg [3:0] plus_sub_reg;
-  reg [23:0] plus_lo_reg;
+  reg [31:0] plus_reg;
   reg plus_carry_reg;
   reg [3:0] minus_sub_reg;
-  reg [23:0] minus_lo_reg;
+  reg [31:0] minus_reg;
   reg minus_borrow_reg;
   reg [3:0] rem_sub_reg;
-  reg [23:0] rem_lo_reg;
+  reg [31:0] rem_lo_reg;
   reg rem_carry_reg;
+  reg [15:0] last_base_reg;
+  reg [15:0] bound_segment_reg;
+  reg [15:0] rem_segment_reg;
 
   // RESULTS
   reg [51:0] out_base_reg;
@@ -80,9 +85,9 @@ module skd_tod_inc (
   wire div_done;
   wire bound_done;
   wire rem_done;
-  wire [23:0] rate_quot_hi = {{(48 - DIV_W) {1'b0}}, rate_quot[DIV_W-1:24]};
-  wire [23:0] bound_quot_hi = {{(48 - DIV_W) {1'b0}}, bound_quot[DIV_W-1:24]};
-  wire [23:0] rem_quot_hi = {{(48 - DIV_W) {1'b0}}, rem_quot[DIV_W-1:24]};
+  wire [47:0] rate_quot_full = {{(48 - DIV_W) {1'b0}}, rate_quot};
+  wire [47:0] bound_quot_full = {{(48 - DIV_W) {1'b0}}, bound_quot};
+  wire [47:0] rem_quot_full = {{(48 - DIV_W) {1'b0}}, rem_quot};
   wire div_start = (state_reg == STATE_DIV);
 
   skd_tod_div12 #(
@@ -121,44 +126,72 @@ module skd_tod_inc (
       .done     (rem_done)
   );
 
-  // BASE, LOW HALF
+  // SEGMENT SELECT
+  // The base takes segment 0, 1, 2 in BASE_LO, BASE_HI, DER_LO, and the
+  // derived values take the same segment one state later.
+  reg [15:0] base_const;
+  reg [15:0] rate_segment;
+  reg [15:0] bound_segment;
+  reg [15:0] rem_segment;
+  always @(*) begin
+    case (state_reg)
+      STATE_BASE_LO: begin
+        base_const   = BASE_FRAC[15:0];
+        rate_segment = rate_quot_full[15:0];
+      end
+      STATE_BASE_HI: begin
+        base_const   = BASE_FRAC[31:16];
+        rate_segment = rate_quot_full[31:16];
+      end
+      default: begin
+        base_const   = BASE_FRAC[47:32];
+        rate_segment = rate_quot_full[47:32];
+      end
+    endcase
+    case (state_reg)
+      STATE_BASE_LO: begin
+        bound_segment = bound_quot_full[15:0];
+        rem_segment   = rem_quot_full[15:0];
+      end
+      STATE_BASE_HI: begin
+        bound_segment = bound_quot_full[31:16];
+        rem_segment   = rem_quot_full[31:16];
+      end
+      default: begin
+        bound_segment = bound_quot_full[47:32];
+        rem_segment   = rem_quot_full[47:32];
+      end
+    endcase
+  end
+
+  // BASE
   wire [4:0] base_sub_sum = {1'b0, PERIOD_SUB} + {1'b0, rate_mod};
   wire base_sub_wrap = (base_sub_sum >= 5'd12);
   wire [3:0] base_sub_fixed = base_sub_wrap ? base_sub_sum[3:0] - 4'd12 : base_sub_sum[3:0];
-  wire [24:0] base_lo_sum = {1'b0, BASE_FRAC[23:0]} + {1'b0, rate_quot[23:0]} +
-      {24'd0, base_sub_wrap};
+  wire base_carry_in = (state_reg == STATE_BASE_LO) ? base_sub_wrap : base_carry_reg;
+  wire [16:0] base_sum = {1'b0, base_const} + {1'b0, rate_segment} + {16'd0, base_carry_in};
 
-  // BASE, HIGH HALF
-  wire [23:0] base_hi_sum = BASE_FRAC[47:24] + rate_quot_hi + {23'd0, base_carry_reg};
-
-  // PLUS BOUND, LOW HALF
-  wire [4:0] plus_sub_sum = {1'b0, base_sub_reg} + {1'b0, bound_mod};
+  // DIGITS OF THE DERIVED VALUES, FORMED WITH THE BASE DIGIT
+  wire [4:0] plus_sub_sum = {1'b0, base_sub_fixed} + {1'b0, bound_mod};
   wire plus_sub_wrap = (plus_sub_sum >= 5'd12);
   wire [3:0] plus_sub_fixed = plus_sub_wrap ? plus_sub_sum[3:0] - 4'd12 : plus_sub_sum[3:0];
-  wire [24:0] plus_lo_sum = {1'b0, base_lo_reg} + {1'b0, bound_quot[23:0]} + {24'd0, plus_sub_wrap};
-
-  // MINUS BOUND, LOW HALF
-  wire minus_sub_wrap = (base_sub_reg < bound_mod);
-  wire [3:0] minus_sub_fixed = minus_sub_wrap ? base_sub_reg + 4'd12 - bound_mod :
-      base_sub_reg - bound_mod;
-  wire [24:0] minus_lo_diff = {1'b0, base_lo_reg} - {1'b0, bound_quot[23:0]} -
-      {24'd0, minus_sub_wrap};
-
-  // REMAINDER, LOW HALF
-  wire [4:0] rem_add_sum = {1'b0, base_sub_reg} + {1'b0, rem_mod};
+  wire minus_sub_wrap = (base_sub_fixed < bound_mod);
+  wire [3:0] minus_sub_fixed = minus_sub_wrap ? base_sub_fixed + 4'd12 - bound_mod :
+      base_sub_fixed - bound_mod;
+  wire [4:0] rem_add_sum = {1'b0, base_sub_fixed} + {1'b0, rem_mod};
   wire rem_add_wrap = (rem_add_sum >= 5'd12);
   wire [3:0] rem_add_fixed = rem_add_wrap ? rem_add_sum[3:0] - 4'd12 : rem_add_sum[3:0];
-  wire rem_sub_wrap = (base_sub_reg < rem_mod);
-  wire [3:0] rem_sub_fixed = rem_sub_wrap ? base_sub_reg + 4'd12 - rem_mod : base_sub_reg - rem_mod;
-  wire [24:0] rem_lo_sum = {1'b0, base_lo_reg} + {1'b0, rem_quot[23:0]} + {24'd0, rem_add_wrap};
-  wire [24:0] rem_lo_diff = {1'b0, base_lo_reg} - {1'b0, rem_quot[23:0]} - {24'd0, rem_sub_wrap};
+  wire rem_sub_wrap = (base_sub_fixed < rem_mod);
+  wire [3:0] rem_sub_fixed = rem_sub_wrap ? base_sub_fixed + 4'd12 - rem_mod : base_sub_fixed - rem_mod;
 
-  // HIGH HALVES
-  wire [23:0] plus_hi_sum = base_hi_reg + bound_quot_hi + {23'd0, plus_carry_reg};
-  wire [23:0] minus_hi_diff = base_hi_reg - bound_quot_hi - {23'd0, minus_borrow_reg};
-  wire [23:0] rem_hi_sum = negative_reg ?
-      base_hi_reg - rem_quot_hi - {23'd0, rem_carry_reg} :
-      base_hi_reg + rem_quot_hi + {23'd0, rem_carry_reg};
+  // DERIVED SEGMENTS
+  wire [16:0] plus_sum = {1'b0, last_base_reg} + {1'b0, bound_segment_reg} +
+      {16'd0, plus_carry_reg};
+  wire [16:0] minus_diff = {1'b0, last_base_reg} - {1'b0, bound_segment_reg} -
+      {16'd0, minus_borrow_reg};
+  wire [16:0] rem_sum = negative_reg ?
+      {1'b0, last_base_reg} - {1'b0, rem_segment_reg} - {16'd0, rem_carry_reg} :
+      {1'b0, last_base_reg} + {1'b0, rem_segment_reg} + {16'd0, rem_carry_reg};
 
   // SEQUENCE
   always @(*) begin
@@ -178,32 +211,34 @@ module skd_tod_inc (
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg        <= STATE_IDLE;
-      rate_reg         <= 32'd0;
-      bound_reg        <= {DIV_W{1'b0}};
-      rem_reg          <= {DIV_W{1'b0}};
-      negative_reg     <= 1'b0;
-      prod_lo_reg      <= 21'd0;
-      prod_hi_reg      <= 21'd0;
-      biased_reg       <= {DIV_W{1'b0}};
-      base_sub_reg     <= 4'd0;
-      base_lo_reg      <= 24'd0;
-      base_carry_reg   <= 1'b0;
-      base_hi_reg      <= 24'd0;
-      plus_sub_reg     <= 4'd0;
-      plus_lo_reg      <= 24'd0;
-      plus_carry_reg   <= 1'b0;
-      minus_sub_reg    <= 4'd0;
-      minus_lo_reg     <= 24'd0;
-      minus_borrow_reg <= 1'b0;
-      rem_sub_reg      <= 4'd0;
-      rem_lo_reg       <= 24'd0;
-      rem_carry_reg    <= 1'b0;
-      out_base_reg     <= PERIOD_INC;
-      out_plus_reg     <= PERIOD_INC;
-      out_minus_reg    <= PERIOD_INC;
-      out_rem_reg      <= PERIOD_INC;
-      commit_reg       <= 1'b0;
+      state_reg         <= STATE_IDLE;
+      rate_reg          <= 32'd0;
+      bound_reg         <= {DIV_W{1'b0}};
+      rem_reg           <= {DIV_W{1'b0}};
+      negative_reg      <= 1'b0;
+      prod_lo_reg       <= 21'd0;
+      prod_hi_reg       <= 21'd0;
+      biased_reg        <= {DIV_W{1'b0}};
+      base_sub_reg      <= 4'd0;
+      base_reg          <= 48'd0;
+      base_carry_reg    <= 1'b0;
+      plus_sub_reg      <= 4'd0;
+      plus_reg          <= 32'd0;
+      plus_carry_reg    <= 1'b0;
+      minus_sub_reg     <= 4'd0;
+      minus_reg         <= 32'd0;
+      minus_borrow_reg  <= 1'b0;
+      rem_sub_reg       <= 4'd0;
+      rem_lo_reg        <= 32'd0;
+      rem_carry_reg     <= 1'b0;
+      last_base_reg     <= 16'd0;
+      bound_segment_reg <= 16'd0;
+      rem_segment_reg   <= 16'd0;
+      out_base_reg      <= PERIOD_INC;
+      out_plus_reg      <= PERIOD_INC;
+      out_minus_reg     <= PERIOD_INC;
+      out_rem_reg       <= PERIOD_INC;
+      commit_reg        <= 1'b0;
     end else begin
       state_reg  <= state_next;
       commit_reg <= (state_reg == STATE_DER_HI);
@@ -228,33 +263,53 @@ module skd_tod_inc (
         };
       end
 
+      // BASE SEGMENTS
       if (state_reg == STATE_BASE_LO) begin
         base_sub_reg   <= base_sub_fixed;
-        base_lo_reg    <= base_lo_sum[23:0];
-        base_carry_reg <= base_lo_sum[24];
+        base_reg[15:0] <= base_sum[15:0];
+        base_carry_reg <= base_sum[16];
       end
-
       if (state_reg == STATE_BASE_HI) begin
-        base_hi_reg <= base_hi_sum;
+        base_reg[31:16] <= base_sum[15:0];
+        base_carry_reg  <= base_sum[16];
+      end
+      if (state_reg == STATE_DER_LO) begin
+        base_reg[47:32] <= base_sum[15:0];
       end
 
-      if (state_reg == STATE_DER_LO) begin
+      // DERIVED SEGMENTS
+      last_base_reg     <= base_sum[15:0];
+      bound_segment_reg <= bound_segment;
+      rem_segment_reg   <= rem_segment;
+      if (state_reg == STATE_BASE_LO) begin
         plus_sub_reg     <= plus_sub_fixed;
-        plus_lo_reg      <= plus_lo_sum[23:0];
-        plus_carry_reg   <= plus_lo_sum[24];
         minus_sub_reg    <= minus_sub_fixed;
-        minus_lo_reg     <= minus_lo_diff[23:0];
-        minus_borrow_reg <= minus_lo_diff[24];
         rem_sub_reg      <= negative_reg ? rem_sub_fixed : rem_add_fixed;
-        rem_lo_reg       <= negative_reg ? rem_lo_diff[23:0] : rem_lo_sum[23:0];
-        rem_carry_reg    <= negative_reg ? rem_lo_diff[24] : rem_lo_sum[24];
+        plus_carry_reg   <= plus_sub_wrap;
+        minus_borrow_reg <= minus_sub_wrap;
+        rem_carry_reg    <= negative_reg ? rem_sub_wrap : rem_add_wrap;
+      end
+      if (state_reg == STATE_BASE_HI) begin
+        plus_reg[15:0]   <= plus_sum[15:0];
+        minus_reg[15:0]  <= minus_diff[15:0];
+        rem_lo_reg[15:0] <= rem_sum[15:0];
+      end
+      if (state_reg == STATE_DER_LO) begin
+        plus_reg[31:16]   <= plus_sum[15:0];
+        minus_reg[31:16]  <= minus_diff[15:0];
+        rem_lo_reg[31:16] <= rem_sum[15:0];
+      end
+      if (state_reg == STATE_BASE_HI || state_reg == STATE_DER_LO) begin
+        plus_carry_reg   <= plus_sum[16];
+        minus_borrow_reg <= minus_diff[16];
+        rem_carry_reg    <= rem_sum[16];
       end
 
       if (state_reg == STATE_DER_HI) begin
-        out_base_reg  <= {base_sub_reg, base_hi_reg, base_lo_reg};
-        out_plus_reg  <= {plus_sub_reg, plus_hi_sum, plus_lo_reg};
-        out_minus_reg <= {minus_sub_reg, minus_hi_diff, minus_lo_reg};
-        out_rem_reg   <= {rem_sub_reg, rem_hi_sum, rem_lo_reg};
+        out_base_reg  <= {base_sub_reg, base_reg};
+        out_plus_reg  <= {plus_sub_reg, plus_sum[15:0], plus_reg};
+        out_minus_reg <= {minus_sub_reg, minus_diff[15:0], minus_reg};
+        out_rem_reg   <= {rem_sub_reg, rem_sum[15:0], rem_lo_reg};
       end
     end
   end
