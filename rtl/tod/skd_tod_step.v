@@ -73,6 +73,8 @@ module skd_tod_step (
   reg [29:0] prep_r_ns_reg;
   reg [15:0] prep_r_frac_reg;
   reg [29:0] prep_qi_reg;
+  reg [1:0] prep_carry_reg;
+  reg prep_bit_reg;
   reg [47:0] new_grid_sec_reg;
   reg [29:0] new_grid_ns_reg;
   reg [15:0] new_grid_frac_reg;
@@ -120,7 +122,13 @@ module skd_tod_step (
   wire [14:0] neg_hi = NS_PER_SEC[29:15] - new_shift_ns_reg[29:15] - {14'd0, neg_borrow_reg};
 
   // INTERVALS TIMES THE INTERVAL, MOST SIGNIFICANT BIT FIRST
-  wire [29:0] qi_step = {prep_qi_reg[28:0], 1'b0} + (prep_q_reg[Q_W-1] ? active_ns : 30'd0);
+  // The product is accumulated in 15-bit halves, the high half one bit
+  // behind the low half with its carry, and it is complete one cycle after
+  // the last bit. No partial product exceeds the final one, below 10^9.
+  wire [16:0] qi_low = {1'b0, prep_qi_reg[14:0], 1'b0} +
+      {2'b0, prep_q_reg[Q_W-1] ? active_ns[14:0] : 15'd0};
+  wire [14:0] qi_high = {prep_qi_reg[28:15], 1'b0} + (prep_bit_reg ? active_ns[29:15] : 15'd0) +
+      {13'd0, prep_carry_reg};
 
   // SHARED ADDER
   // Three sums go through one pipelined time adder with registered operands:
@@ -197,6 +205,8 @@ module skd_tod_step (
       prep_r_ns_reg        <= 30'd0;
       prep_r_frac_reg      <= 16'd0;
       prep_qi_reg          <= 30'd0;
+      prep_carry_reg       <= 2'd0;
+      prep_bit_reg         <= 1'b0;
       new_grid_sec_reg     <= 48'd0;
       new_grid_ns_reg      <= 30'd0;
       new_grid_frac_reg    <= 16'd0;
@@ -258,6 +268,8 @@ module skd_tod_step (
           prep_r_ns_reg   <= pick_host ? host_ns_reg : loop_amount_reg[45:16];
           prep_r_frac_reg <= pick_host ? host_frac_reg : loop_amount_reg[15:0];
           prep_qi_reg     <= 30'd0;
+          prep_carry_reg  <= 2'd0;
+          prep_bit_reg    <= 1'b0;
           count_reg       <= Q_W[4:0];
           if (check_ok) begin
             state_reg <= STATE_MUL;
@@ -272,8 +284,10 @@ module skd_tod_step (
           end
         end
         STATE_MUL: begin
-          prep_qi_reg <= qi_step;
-          prep_q_reg  <= {prep_q_reg[Q_W-2:0], prep_q_reg[Q_W-1]};
+          prep_qi_reg    <= {qi_high, qi_low[14:0]};
+          prep_carry_reg <= qi_low[16:15];
+          prep_bit_reg   <= prep_q_reg[Q_W-1];
+          prep_q_reg     <= {prep_q_reg[Q_W-2:0], prep_q_reg[Q_W-1]};
           if (count_reg == 5'd1) begin
             state_reg <= STATE_ADD;
             count_reg <= 5'd0;
@@ -283,6 +297,9 @@ module skd_tod_step (
         end
         STATE_ADD: begin
           count_reg <= count_reg + 5'd1;
+          if (count_reg == 5'd0) begin
+            prep_qi_reg[29:15] <= qi_high;
+          end
           if (count_reg == 5'd5) begin
             new_grid_sec_reg  <= add_sec;
             new_grid_ns_reg   <= add_ns;
