@@ -195,7 +195,11 @@ module skd_tod_counter (
   wire [4:0] sub_sum = {1'b0, sub_reg} + {1'b0, inc_reg[51:48]};
   wire sub_carry = (sub_sum >= 5'd12);
   wire [3:0] sub_wrapped = sub_carry ? sub_sum[3:0] - 4'd12 : sub_sum[3:0];
-  wire [24:0] frac_lo_sum = {1'b0, frac_lo_reg} + {1'b0, inc_reg[23:0]} + {24'd0, sub_carry};
+  // The digit's carry selects between two sums, so it does not start the
+  // carry chain.
+  wire [24:0] frac_lo_plain = {1'b0, frac_lo_reg} + {1'b0, inc_reg[23:0]};
+  wire [24:0] frac_lo_carried = {1'b0, frac_lo_reg} + {1'b0, inc_reg[23:0]} + 25'd1;
+  wire [24:0] frac_lo_sum = sub_carry ? frac_lo_carried : frac_lo_plain;
 
   // SEGMENT 1: FRACTION BITS 47:24
   wire [24:0] frac_hi_sum = {1'b0, frac_hi_reg} + {1'b0, inc_hi_reg} + {24'd0, carry_lo_reg};
