@@ -95,7 +95,6 @@ module skd_tod_pulse (
   reg [2:0] start_reg;
   reg [15:0] start_sec_reg;
   reg start_add_reg;  // start_reg is 2
-  reg start_add_high_reg;  // start_reg is 3
 
   // TARGET, SECONDS MODULO 2^16
   reg [15:0] target_sec_reg;
@@ -109,6 +108,7 @@ module skd_tod_pulse (
   reg [14:0] plus1_wrapped_reg;
   reg [1:0] plus1_wrapped_carry_reg;
   reg [14:0] plus1_high_reg;
+  reg [14:0] plus1_addend_high_reg;
   reg [29:0] plus_ns_reg;
   reg plus_wrap_reg;
 
@@ -167,12 +167,11 @@ module skd_tod_pulse (
   // is the wrap past 10^9.
   wire [29:0] plus_base = start_add_reg ? phase_ns_reg : target_ns_reg;
   wire [14:0] plus_addend = start_add_reg ? shift_neg_ns[14:0] : period_reg[14:0];
-  wire [14:0] plus_addend_high = start_add_high_reg ? shift_neg_ns[29:15] : period_reg[29:15];
   wire [15:0] plus_plain_lo = {1'b0, plus_base[14:0]} + {1'b0, plus_addend};
   wire [16:0] plus_wrapped_lo = {2'b0, plus_base[14:0]} + {2'b0, plus_addend} +
       {2'b0, WRAP_BIAS[14:0]};
-  wire [14:0] plus_plain_hi = plus1_high_reg + plus_addend_high + {14'd0, plus1_plain_carry_reg};
-  wire [15:0] plus_wrapped_hi = {1'b0, plus1_high_reg} + {1'b0, plus_addend_high} +
+  wire [14:0] plus_plain_hi = plus1_high_reg + plus1_addend_high_reg + {14'd0, plus1_plain_carry_reg};
+  wire [15:0] plus_wrapped_hi = {1'b0, plus1_high_reg} + {1'b0, plus1_addend_high_reg} +
       {1'b0, WRAP_BIAS[29:15]} + {14'd0, plus1_wrapped_carry_reg};
   wire plus_wrap = plus_wrapped_hi[15];
 
@@ -246,7 +245,6 @@ module skd_tod_pulse (
       start_reg               <= 3'd0;
       start_sec_reg           <= 16'd0;
       start_add_reg           <= 1'b0;
-      start_add_high_reg      <= 1'b0;
       target_sec_reg          <= 16'd0;
       target_ns_reg           <= 30'd0;
       target_frac_reg         <= 16'd0;
@@ -256,6 +254,7 @@ module skd_tod_pulse (
       plus1_wrapped_reg       <= 15'd0;
       plus1_wrapped_carry_reg <= 2'd0;
       plus1_high_reg          <= 15'd0;
+      plus1_addend_high_reg   <= 15'd0;
       plus_ns_reg             <= 30'd0;
       plus_wrap_reg           <= 1'b0;
       sec_diff_reg            <= 16'd0;
@@ -333,8 +332,7 @@ module skd_tod_pulse (
       end else if (start_reg != 3'd0) begin
         start_reg <= (start_reg == 3'd4) ? 3'd0 : start_reg + 3'd1;
       end
-      start_add_reg      <= (start_reg == 3'd1) && !enable_write;
-      start_add_high_reg <= start_add_reg && !enable_write;
+      start_add_reg <= (start_reg == 3'd1) && !enable_write;
       if (start_add_reg && !enable_write) begin
         start_sec_reg <= start_sec_reg - shift_sec_less;
       end
@@ -357,6 +355,7 @@ module skd_tod_pulse (
       plus1_wrapped_reg <= plus_wrapped_lo[14:0];
       plus1_wrapped_carry_reg <= plus_wrapped_lo[16:15];
       plus1_high_reg <= plus_base[29:15];
+      plus1_addend_high_reg <= start_add_reg ? shift_neg_ns[29:15] : period_reg[29:15];
       plus_ns_reg             <= plus_wrap ? {plus_wrapped_hi[14:0], plus1_wrapped_reg} :
           {plus_plain_hi, plus1_plain_reg};
       plus_wrap_reg <= plus_wrap;

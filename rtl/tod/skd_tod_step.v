@@ -48,6 +48,10 @@ module skd_tod_step (
 
   localparam [29:0] NS_PER_SEC = 30'd1000000000;
   localparam Q_W = 17;
+  // The offsets switch 12 cycles before tod_time shows the step, and an
+  // output takes the negated shift two cycles after the tod_time it starts
+  // from, so the outputs see the new shift 14 cycles after the switch.
+  localparam [3:0] PULSE_SHIFT_DELAY = 4'd14;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_CHECK = 3'd1;
@@ -95,6 +99,7 @@ module skd_tod_step (
   reg [29:0] shift_ns_off_reg;
   reg [15:0] sec_less_off_reg;
   reg [29:0] neg_ns_off_reg;
+  reg [3:0] pulse_wait_reg;
   reg [47:0] total_sec_reg;
   reg [29:0] total_ns_reg;
   reg [15:0] total_frac_reg;
@@ -225,6 +230,7 @@ module skd_tod_step (
       shift_ns_off_reg     <= 30'd0;
       sec_less_off_reg     <= 16'hFFFF;
       neg_ns_off_reg       <= 30'd0;
+      pulse_wait_reg       <= 4'd0;
       total_sec_reg        <= 48'd0;
       total_ns_reg         <= 30'd0;
       total_frac_reg       <= 16'd0;
@@ -341,8 +347,6 @@ module skd_tod_step (
         grid_frac_reg        <= new_grid_frac_reg;
         shift_sec_off_reg    <= new_shift_sec_reg;
         shift_ns_off_reg     <= new_shift_ns_reg;
-        sec_less_off_reg     <= new_sec_less_reg;
-        neg_ns_off_reg       <= new_neg_ns_reg;
         total_sec_reg        <= new_total_sec_reg;
         total_ns_reg         <= new_total_ns_reg;
         total_frac_reg       <= new_total_frac_reg;
@@ -360,6 +364,19 @@ module skd_tod_step (
         end else begin
           loop_pend_reg <= 1'b0;
         end
+      end
+
+      // SHIFT FOR THE PULSE OUTPUTS
+      // The prepared values are only replaced by a new preparation, which
+      // takes longer than the wait.
+      if (apply_now) begin
+        pulse_wait_reg <= PULSE_SHIFT_DELAY;
+      end else if (pulse_wait_reg != 4'd0) begin
+        pulse_wait_reg <= pulse_wait_reg - 4'd1;
+      end
+      if (pulse_wait_reg == 4'd1) begin
+        sec_less_off_reg <= new_sec_less_reg;
+        neg_ns_off_reg   <= new_neg_ns_reg;
       end
 
       // NEW REQUESTS

@@ -465,6 +465,42 @@ async def pulse_positions(dut):
     assert bench.rows[first + 1]["pulse"][0] == 1
 
 
+async def enable_around_step(dut, offsets):
+    """Enables both outputs at the given cycles after the tick that applies a
+    step of three intervals, with the time just below one second."""
+    bench = await make_bench(dut, 200000)
+    await near_second(bench, intervals=99_990)
+    for index in range(2):
+        await bench.configure_output(index, period=PERIOD_NS, phase_ns=0, phase_frac=0, width=1)
+    ack = await bench.host_step(0, 3, 0, 0)
+    bench.model.run(bench.cycle + 12000, bench.loop_rate_at)
+    tick = next(cycle for cycle in bench.model.counts["step_done"] if cycle >= ack)
+    for index, offset in enumerate(offsets):
+        while bench.cycle < tick + offset - 3:
+            await bench.wait_cycles(1)
+        got = await bench.write(out_addr(index, "enable"), 1)
+        assert got == tick + offset, f"enable acknowledged at {got}, wanted {tick + offset}"
+        bench.model.add(got, "out_enable", index, True)
+    # past the second and the three intervals
+    while int(dut.tod_time.value) >> 46 == 0:
+        await bench.wait_cycles(1)
+    await bench.wait_cycles(16000)
+    bench.check()
+    for index in range(2):
+        assert any(row["pulse"][index] for row in bench.rows), f"no pulse on output {index}"
+
+
+@cocotb.test()
+async def pulse_enable_before_step_shows(dut):
+    # tod_time of the cycle before the acknowledge is still without the step
+    await enable_around_step(dut, (4, 7))
+
+
+@cocotb.test()
+async def pulse_enable_after_step_shows(dut):
+    await enable_around_step(dut, (8, 11))
+
+
 @cocotb.test()
 async def pulse_clamp_in_slew(dut):
     bench = await make_bench(dut, 60000)

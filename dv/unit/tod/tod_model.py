@@ -116,7 +116,6 @@ class TodModel:
                        "ticks": []}
         self.outputs = [Output() for _ in range(self.n_out)]
         self.slewing_busy = False
-        self.shift_hw_log = [(0, 0)]
         self.slewing_until = -1        # last cycle of a taken slew
         self.slew_requests = []        # cycles from which a request is pending
         visible = []
@@ -267,7 +266,6 @@ class TodModel:
         new_grid = self.off_grid + rem_fine
         new_shift = self.off_shift + (whole_ns << 16)
         self.pending_offsets[n + STEP_DELAY] = (new_grid, new_shift)
-        self.shift_hw_log.append((n - TAKE_LEAD + 1, new_shift))
         self.shift_at[n + STEP_DELAY] = (whole_ns, chosen["q"])
         self.counts["step_done"].append(n)
 
@@ -358,7 +356,7 @@ class TodModel:
         output.examine_from = None
         if enable:
             tod_sec = self.visible[n - 1][0] // (NS_PER_SEC << 16)
-            shift = [value for cycle, value in self.shift_hw_log if cycle <= n][-1]
+            shift = self.off_shift
             first = (((tod_sec + 1) * NS_PER_SEC + output.phase_ns) << 16) + output.phase_frac
             output.target = first - shift
             output.examine_from = n + ENABLE_FIRST
