@@ -209,11 +209,10 @@ module skd_tod_pulse (
   wire advance = skip_now | issue_now;
 
   // CODE
-  // w K is formed from 9-bit by 9-bit partial products, which are then
-  // summed with the bias in 16-bit segments, one carry a stage.
-  // The partial products are placed at their weights in 48-bit words, of
-  // which each segment sum takes its slice. Only the carry of the low
-  // segment is kept, and the code is taken from 2^35 up.
+  // w K is formed from 9-bit by 9-bit partial products, which are placed at
+  // their weights and summed with the bias in 16-bit segments, one carry a
+  // stage. Only the carry of the low segment is kept, and the code is taken
+  // from 2^35 up.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [47:0] part_00 = {30'd0, prod_00_reg};
   wire [47:0] part_01 = {21'd0, prod_01_reg, 9'd0};
