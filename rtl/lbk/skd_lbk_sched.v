@@ -491,6 +491,9 @@ module skd_lbk_sched #(
   // gate = T(C_inject) + offset, with a signed offset of under 2^27 fine units,
   // in three steps: fraction and nanoseconds apart, the fraction's carry into
   // the nanoseconds, then the carry or borrow of a second.
+  localparam OFFSET_NS_W = OFFSET_W - FRAC_W;  // nanosecond bits of an offset
+  localparam NS_HIGH_W = NS_W + 2 - OFFSET_NS_W;
+
   reg  [   FRAC_W:0] low_frac_reg;
   reg  [   FRAC_W:0] high_frac_reg;
   reg  [   NS_W+1:0] low_ns_base_reg;
@@ -511,12 +514,34 @@ module skd_lbk_sched #(
   wire [   NS_W+1:0] high_ns_sum;
 
   assign base_frac = inject_time_reg[FRAC_LSB+:FRAC_W];
-  assign base_ns = inject_time_reg[NS_LSB+:NS_W];
-  assign base_sec = inject_time_reg[SEC_LSB+:SEC_W];
-  assign low_ns_sum = {2'b00, base_ns} +
-      {{(NS_W + 2 - (OFFSET_W - FRAC_W)) {open_offset_low_reg[OFFSET_W-1]}}, open_offset_low_reg[OFFSET_W-1:FRAC_W]};
-  assign high_ns_sum = {2'b00, base_ns} +
-      {{(NS_W + 2 - (OFFSET_W - FRAC_W)) {open_offset_high_reg[OFFSET_W-1]}}, open_offset_high_reg[OFFSET_W-1:FRAC_W]};
+  assign base_ns   = inject_time_reg[NS_LSB+:NS_W];
+  assign base_sec  = inject_time_reg[SEC_LSB+:SEC_W];
+
+  // The nanoseconds of an offset span only the low 12 bits of the sum. Those
+  // are added, and their carry less the offset's sign picks the upper bits
+  // as they are, one up or one down, so that no carry runs the full width.
+  wire [OFFSET_NS_W:0] low_ns_part;
+  wire [OFFSET_NS_W:0] high_ns_part;
+  wire [NS_HIGH_W-1:0] base_ns_high;
+  wire [NS_HIGH_W-1:0] base_ns_up;
+  wire [NS_HIGH_W-1:0] base_ns_down;
+
+  assign low_ns_part = {1'b0, base_ns[OFFSET_NS_W-1:0]} + {1'b0, open_offset_low_reg[OFFSET_W-1:FRAC_W]};
+  assign high_ns_part = {1'b0, base_ns[OFFSET_NS_W-1:0]} +
+      {1'b0, open_offset_high_reg[OFFSET_W-1:FRAC_W]};
+  assign base_ns_high = {2'b00, base_ns[NS_W-1:OFFSET_NS_W]};
+  assign base_ns_up = base_ns_high + 1'b1;
+  assign base_ns_down = base_ns_high - 1'b1;
+  assign low_ns_sum = {
+    (low_ns_part[OFFSET_NS_W] == open_offset_low_reg[OFFSET_W-1]) ? base_ns_high :
+        (low_ns_part[OFFSET_NS_W] ? base_ns_up : base_ns_down),
+    low_ns_part[OFFSET_NS_W-1:0]
+  };
+  assign high_ns_sum = {
+    (high_ns_part[OFFSET_NS_W] == open_offset_high_reg[OFFSET_W-1]) ? base_ns_high :
+        (high_ns_part[OFFSET_NS_W] ? base_ns_up : base_ns_down),
+    high_ns_part[OFFSET_NS_W-1:0]
+  };
 
   function [TIME_W-1:0] normalize;
     input [NS_W+1:0] ns_sum;
