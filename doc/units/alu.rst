@@ -40,9 +40,9 @@ class                          latency  stages
 ============================== ======== =========================================
 A (add, logic, shift, compare) 3        D addend and its inversion, E1 low 32
                                         bits, E2 high 32 bits and carry
-M (``mul``, ``mulsl``)         5        D operand halves, E1 eight products of
-                                        17 bits by 10 or 8, E2 compression to two
-                                        rows, E3 low and high adds, E4 carry
+M (``mul``, ``mulsl``)         5        D operand halves, E1 four Booth products
+                                        as carry-save pairs, E2 compression to
+                                        two rows, E3 low and high adds, E4 carry
                                         select, post-shift and saturation
 L (``ld``)                     5        E1 address, E2 ``m_ls_rd``, E4 data
 carry flag ``C``               3        as class A
@@ -74,6 +74,43 @@ conditional branch, not taken   1
 conditional branch, taken       3 (resolved in E1, two bubbles)
 ``end``                         1, then fetch stops
 =============================== =======================================
+
+Multiplier
+----------
+
+The multiplier builds the 64-bit product from four products of 17-bit parts.
+A part is a 16-bit half of an operand, extended by the operand's sign bit, or
+by zero when the operand is unsigned. The top product is the one of the two
+upper halves, a[31:16] x b[31:16].
+
+===== =====================================================================
+stage work
+===== =====================================================================
+E1    each product as nine radix-4 Booth rows, compressed by 3:2 compressors
+      in four levels to a carry-save pair of 34 bits (32 bits for the top
+      product)
+E2    the four pairs at their places in the word, the bias row and the +1 of
+      the top product's top digit, compressed in four levels to two rows
+E3    the low 32 bits added, and the high 32 bits added without and with a
+      carry in, each as a carry-select adder of 8-bit blocks
+E4    the low carry picks the high sum, then the post-shift and saturation
+===== =====================================================================
+
+Notes on the trees:
+
+- Every product except the top one takes an unsigned half as its Booth
+  multiplier, so its top digit is never negative. The top product's top
+  digit can be, and its +1 is added in E2 at bit 48, where the column has
+  room, because in the E1 tree it would need a fifth level.
+- Each Booth row enters the tree with its sign bit inverted, as an unsigned
+  number, and owes 2^(17+2i) for row i. These constants are summed over the
+  rows and the four products into one bias row, which E2 adds.
+- Every row of an E1 tree is then non-negative, and the rows sum to the
+  product plus the constants they owe, which is below 2^34. No row can exceed
+  that sum, so the 34-bit pair is exact and needs no sign extension. The
+  top product is needed only modulo 2^32.
+- No stage adds more than two operands with ``+``, so the synthesis keeps the
+  trees as carry-save logic and builds only the block adders of E3 as adders.
 
 Instruction set
 ---------------
