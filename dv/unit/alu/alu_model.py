@@ -32,6 +32,18 @@ def half(value, select):
     return part
 
 
+def multiply(a, b, shift, saturate):
+    """mul (p >> shift) or mulsl (sat(p << shift)) of two halves given as integers.
+
+    Returns the 64-bit result and whether mulsl clamped.
+    """
+    product = a * b
+    if not saturate:
+        return (product >> shift) & MASK, False
+    value, hit = clamp(product << shift)
+    return value & MASK, hit
+
+
 SELECT_NAME = {v: k for k, v in skd_asm.HALF_SELECT.items()}
 
 
@@ -107,13 +119,10 @@ class AluModel:
             elif name in ("mul", "mulsl"):
                 sel_a = SELECT_NAME[instr.sel_a]
                 sel_b = SELECT_NAME[instr.sel_b]
-                product = half(a, sel_a) * half(b, sel_b)
-                if name == "mul":
-                    result = product >> instr.shift
-                else:
-                    result, hit = clamp(product << instr.shift)
-                    if hit:
-                        self.flags |= SAT_MUL
+                result, hit = multiply(half(a, sel_a), half(b, sel_b), instr.shift,
+                                       name == "mulsl")
+                if hit:
+                    self.flags |= SAT_MUL
             else:
                 result = self.alu(name, a, b, instr.imm)
             if result is not None and instr.rd != 0:
