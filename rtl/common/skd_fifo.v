@@ -20,6 +20,16 @@ module skd_fifo #(
     localparam ADDR_W = $clog2(DEPTH);
     localparam LEVEL_W = ADDR_W + 1;
 
+    // DEPTH CHECK
+    // The pointers wrap at 2^ADDR_W and full rises there, so only a power of
+    // two from 2 up works. Any other depth stops elaboration here on a module
+    // that does not exist.
+    generate
+        if (DEPTH < 2 || (1 << ADDR_W) != DEPTH) begin : g_depth_check
+            skd_fifo_depth_must_be_a_power_of_two_from_2 u_depth_check ();
+        end
+    endgenerate
+
     reg  [  WIDTH-1:0] storage                  [0:DEPTH-1];
     reg  [ ADDR_W-1:0] wr_ptr_reg;
     reg  [ ADDR_W-1:0] rd_ptr_reg;
