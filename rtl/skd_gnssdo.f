@@ -11,6 +11,7 @@ rtl/tod/skd_tod_pulse.v
 rtl/tod/skd_tod_regs.v
 rtl/tod/skd_tod_step.v
 rtl/tsc/skd_tsc.v
+rtl/tsc/skd_tsc_buffer.v
 rtl/tsc/skd_tsc_capture.v
 rtl/tsc/skd_tsc_generation.v
 rtl/tsc/skd_tsc_group_fifo.v
@@ -19,6 +20,7 @@ rtl/tsc/skd_tsc_merge.v
 rtl/tsc/skd_tsc_regs.v
 rtl/tsc/skd_tsc_reorder.v
 rtl/tsc/skd_tsc_route.v
+rtl/tsc/skd_tsc_slots.v
 rtl/tsc/skd_tsc_step.v
 rtl/tsc/skd_tsc_watermark.v
 rtl/dnl/skd_dnl.v

@@ -73,3 +73,21 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
     .m_sample     (m_sample),
     .head_due_reg (head_due_reg)
 );
+
+bind skd_tsc_buffer skd_tsc_slots_checker #(
+    .SLOTS  (SLOTS),
+    .SLOT_W (SLOT_W),
+    .LEVEL_W($clog2(DEPTH + 1))
+) u_skd_tsc_slots_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .alloc        (write),
+    .alloc_slot   (alloc_slot),
+    .free         (read),
+    .free_slot    (release_slot),
+    .fresh_left   (u_slots.fresh_left),
+    .list_valid   (u_slots.list_valid),
+    .list_ready   (u_slots.list_ready),
+    .level        (level),
+    .release_valid(release_valid)
+);

@@ -367,12 +367,12 @@ module skd_tsc #(
   wire                 reorder_overflow;
   wire                 stray;
 
-  skd_tsc_reorder #(
+  skd_tsc_buffer #(
       .DEPTH    (REORDER_DEPTH),
       .GEN_W    (GEN_W),
       .KEY_W    (KEY_W),
       .PAYLOAD_W(PAYLOAD_W)
-  ) u_reorder (
+  ) u_buffer (
       .clk           (clk),
       .rst           (rst),
       .s_valid       (place_reg),

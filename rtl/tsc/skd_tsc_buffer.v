@@ -1,0 +1,150 @@
+// Reorder buffer: sorted cells of keys and slot numbers, payloads in RAM.
+module skd_tsc_buffer #(
+    parameter DEPTH     = 112,
+    parameter GEN_W     = 2,
+    parameter KEY_W     = 32,
+    parameter PAYLOAD_W = 8
+) (
+    input wire clk,
+    input wire rst,
+
+    // ARRIVING RECORDS, keys {generation, key}
+    input wire                   s_valid,
+    input wire [GEN_W+KEY_W-1:0] s_key,
+    input wire [  PAYLOAD_W-1:0] s_payload,
+    input wire                   s_gate,
+
+    input wire [GEN_W+KEY_W-1:0] watermark,
+
+    // LOOPBACK GATE
+    input wire                   gate_active,
+    input wire [GEN_W+KEY_W-1:0] gate_end_key,
+
+    // RELEASED RECORDS
+    output wire                   m_valid,
+    output wire [GEN_W+KEY_W-1:0] m_key,
+    output wire [  PAYLOAD_W-1:0] m_payload,
+    output wire                   m_sample,
+    output wire                   m_collide,
+
+    // COLLIDE AND MISSING DECISIONS (a SAMPLE leaves with its record)
+    output wire       decision_valid,
+    output wire [1:0] decision_kind,
+
+    // STATUS
+    output wire [$clog2(DEPTH+1)-1:0] level,
+    output wire                       overflow,
+    output wire                       stray
+);
+
+  localparam ORDER_W = GEN_W + KEY_W;
+
+  // A released slot is read in the cycle after its pop and can be written
+  // again one cycle later, so the cells and the read hold DEPTH + 1 slots at
+  // most and one more is always free for an arrival.
+  localparam SLOTS = DEPTH + 2;
+  localparam SLOT_W = $clog2(SLOTS);
+
+  // SLOTS
+  wire [SLOT_W-1:0] alloc_slot;
+  wire              release_valid;
+  wire [SLOT_W-1:0] release_slot;
+  wire              write = s_valid & ~rst;
+  wire              read = release_valid & ~rst;
+
+  skd_tsc_slots #(
+      .SLOTS (SLOTS),
+      .SLOT_W(SLOT_W)
+  ) u_slots (
+      .clk       (clk),
+      .rst       (rst),
+      .alloc     (write),
+      .alloc_slot(alloc_slot),
+      .free      (read),
+      .free_slot (release_slot)
+  );
+
+  // SORTED CELLS
+  wire [ORDER_W-1:0] release_key;
+  wire               release_sample;
+  wire               release_collide;
+  wire               cell_decision_valid;
+  wire [        1:0] cell_decision_kind;
+
+  skd_tsc_reorder #(
+      .DEPTH    (DEPTH),
+      .GEN_W    (GEN_W),
+      .KEY_W    (KEY_W),
+      .PAYLOAD_W(SLOT_W)
+  ) u_reorder (
+      .clk           (clk),
+      .rst           (rst),
+      .s_valid       (s_valid),
+      .s_key         (s_key),
+      .s_payload     (alloc_slot),
+      .s_gate        (s_gate),
+      .watermark     (watermark),
+      .gate_active   (gate_active),
+      .gate_end_key  (gate_end_key),
+      .m_valid       (release_valid),
+      .m_key         (release_key),
+      .m_payload     (release_slot),
+      .m_sample      (release_sample),
+      .m_collide     (release_collide),
+      .decision_valid(cell_decision_valid),
+      .decision_kind (cell_decision_kind),
+      .level         (level),
+      .overflow      (overflow),
+      .stray         (stray)
+  );
+
+  // PAYLOAD RAM
+  skd_ram_1r1w #(
+      .DEPTH (SLOTS),
+      .WIDTH (PAYLOAD_W),
+      .ADDR_W(SLOT_W)
+  ) u_payload (
+      .clk    (clk),
+      .wr_en  (write),
+      .wr_addr(alloc_slot),
+      .wr_data(s_payload),
+      .rd_en  (read),
+      .rd_addr(release_slot),
+      .rd_data(m_payload)
+  );
+
+  // READ STAGE
+  // The key, flags and decisions wait one cycle for the payload read, so
+  // releases and decisions keep their order.
+  reg               out_valid_reg;
+  reg [ORDER_W-1:0] out_key_reg;
+  reg               out_sample_reg;
+  reg               out_collide_reg;
+  reg               decision_valid_reg;
+  reg [        1:0] decision_kind_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg      <= 1'b0;
+      decision_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg      <= release_valid;
+      decision_valid_reg <= cell_decision_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_key_reg       <= release_key;
+    out_sample_reg    <= release_sample;
+    out_collide_reg   <= release_collide;
+    decision_kind_reg <= cell_decision_kind;
+  end
+
+  assign m_valid        = out_valid_reg;
+  assign m_key          = out_key_reg;
+  assign m_sample       = out_sample_reg;
+  assign m_collide      = out_collide_reg;
+  assign decision_valid = decision_valid_reg;
+  assign decision_kind  = decision_kind_reg;
+
+endmodule
