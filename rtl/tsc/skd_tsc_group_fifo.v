@@ -1,4 +1,4 @@
-// Group FIFO in flops, show-ahead, for a depth that need not be a power of two.
+// Group FIFO of any depth, on the shared FIFO rounded up to a power of two.
 module skd_tsc_group_fifo #(
     parameter WIDTH = 50,
     parameter DEPTH = 72
@@ -17,51 +17,32 @@ module skd_tsc_group_fifo #(
     output wire [$clog2(DEPTH+1)-1:0] level
 );
 
-  localparam ADDR_W = $clog2(DEPTH);
+  localparam STORE_DEPTH = (DEPTH < 2) ? 2 : (1 << $clog2(DEPTH));
+  localparam STORE_LEVEL_W = $clog2(STORE_DEPTH) + 1;
   localparam LEVEL_W = $clog2(DEPTH + 1);
-  localparam [ADDR_W-1:0] LAST = DEPTH[ADDR_W-1:0] - 1'b1;
-  localparam [LEVEL_W-1:0] FULL = DEPTH[LEVEL_W-1:0];
+  localparam [STORE_LEVEL_W-1:0] FULL = DEPTH[STORE_LEVEL_W-1:0];
 
-  reg  [  WIDTH-1:0] storage                  [0:DEPTH-1];
-  reg  [ ADDR_W-1:0] wr_ptr_reg;
-  reg  [ ADDR_W-1:0] rd_ptr_reg;
-  reg  [LEVEL_W-1:0] level_reg;
+  // The store may have room past DEPTH, but the FIFO refuses a group there so
+  // that its overflow flag keeps the bound of DEPTH groups.
+  wire                     store_ready;
+  wire [STORE_LEVEL_W-1:0] store_level;
 
-  wire               push = s_valid & s_ready;
-  wire               pop = m_valid & m_ready;
+  skd_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(STORE_DEPTH)
+  ) u_store (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_valid & s_ready),
+      .s_ready(store_ready),
+      .s_data (s_data),
+      .m_valid(m_valid),
+      .m_ready(m_ready),
+      .m_data (m_data),
+      .level  (store_level)
+  );
 
-  // HANDSHAKES
-  assign s_ready = (level_reg != FULL) & ~rst;
-  assign m_valid = (level_reg != {LEVEL_W{1'b0}}) & ~rst;
-  assign m_data  = storage[rd_ptr_reg];
-  assign level   = level_reg;
-
-  // STORAGE
-  always @(posedge clk) begin
-    if (push) begin
-      storage[wr_ptr_reg] <= s_data;
-    end
-  end
-
-  // POINTERS AND LEVEL
-  always @(posedge clk) begin
-    if (rst) begin
-      wr_ptr_reg <= {ADDR_W{1'b0}};
-      rd_ptr_reg <= {ADDR_W{1'b0}};
-      level_reg  <= {LEVEL_W{1'b0}};
-    end else begin
-      if (push) begin
-        wr_ptr_reg <= (wr_ptr_reg == LAST) ? {ADDR_W{1'b0}} : wr_ptr_reg + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_reg <= (rd_ptr_reg == LAST) ? {ADDR_W{1'b0}} : rd_ptr_reg + 1'b1;
-      end
-      if (push & ~pop) begin
-        level_reg <= level_reg + 1'b1;
-      end else if (pop & ~push) begin
-        level_reg <= level_reg - 1'b1;
-      end
-    end
-  end
+  assign s_ready = store_ready & (store_level != FULL);
+  assign level   = store_level[LEVEL_W-1:0];
 
 endmodule
