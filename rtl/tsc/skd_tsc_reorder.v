@@ -125,20 +125,49 @@ module skd_tsc_reorder #(
     end
   endgenerate
 
+  // DECISION FLAGS
+  // The decision is applied to every cell and to the incoming record ahead of
+  // the insert muxes, which keeps it off the path from the key compare.
+  function [CELL_W-1:0] decided;
+    input [CELL_W-1:0] word;
+    input take;
+    input one;
+    input many;
+    begin
+      decided = word;
+      if (take && word[GATE_BIT]) begin
+        decided[GATE_BIT]    = 1'b0;
+        decided[SAMPLE_BIT]  = one;
+        decided[COLLIDE_BIT] = many;
+      end
+    end
+  endfunction
+
+  wire [DEPTH*CELL_W-1:0] settled;
+  wire [      CELL_W-1:0] incoming_settled = decided(incoming, decide, one_tagged, many_tagged);
+
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_settle
+      assign settled[i*CELL_W+:CELL_W] = decided(
+          cells[i*CELL_W+:CELL_W], decide, one_tagged, many_tagged
+      );
+    end
+  endgenerate
+
   // CELL UPDATE
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_cell
       wire prev_ahead = (i == 0) ? 1'b1 : ahead[(i==0)?0 : i-1];
-      wire [CELL_W-1:0] prev_cell = (i == 0) ? incoming : cells[((i==0)?0 : i-1)*CELL_W+:CELL_W];
+      wire [CELL_W-1:0] prev_cell = (i == 0) ? incoming_settled : settled[((i==0)?0 : i-1)*CELL_W+:CELL_W];
       wire prev_valid = (i == 0) ? 1'b1 : valid_reg[(i==0)?0 : i-1];
-      wire [CELL_W-1:0] next_cell = (i == DEPTH - 1) ? incoming : cells[((i==DEPTH-1)?i : i+1)*CELL_W+:CELL_W];
+      wire [CELL_W-1:0] next_cell = (i == DEPTH - 1) ? incoming_settled : settled[((i==DEPTH-1)?i : i+1)*CELL_W+:CELL_W];
       wire next_valid = (i == DEPTH - 1) ? 1'b0 : valid_reg[(i==DEPTH-1)?i : i+1];
       reg [CELL_W-1:0] cell_reg;
       reg [CELL_W-1:0] cell_next;
       reg valid_next;
 
       always @(*) begin
-        cell_next  = cell_reg;
+        cell_next  = settled[i*CELL_W+:CELL_W];
         valid_next = valid_reg[i];
         if (pop) begin
           if (s_valid) begin
@@ -146,7 +175,7 @@ module skd_tsc_reorder #(
               cell_next  = next_cell;
               valid_next = next_valid;
             end else if (ahead[i] || i == 0) begin
-              cell_next  = incoming;
+              cell_next  = incoming_settled;
               valid_next = 1'b1;
             end
           end else begin
@@ -155,18 +184,12 @@ module skd_tsc_reorder #(
           end
         end else if (s_valid && !ahead[i]) begin
           if (prev_ahead) begin
-            cell_next  = incoming;
+            cell_next  = incoming_settled;
             valid_next = 1'b1;
           end else begin
             cell_next  = prev_cell;
             valid_next = prev_valid;
           end
-        end
-
-        if (decide && cell_next[GATE_BIT]) begin
-          cell_next[GATE_BIT]    = 1'b0;
-          cell_next[SAMPLE_BIT]  = one_tagged;
-          cell_next[COLLIDE_BIT] = many_tagged;
         end
       end
 
