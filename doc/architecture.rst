@@ -61,7 +61,9 @@ one record per cycle. Nothing after the merge stalls, so the record buses carry
 #. Latency (``skd_lbk``). ``T_corr = T_event - latency[ch]`` and the loopback
    gate tag.
 #. Reorder (``skd_tsc``). Systolic insertion buffer on T_corr with watermark
-   release. The loopback decision is taken here.
+   release. The cells hold the sort key, the loopback flags and a slot
+   number, and the rest of the record waits in a payload RAM with a free-slot
+   list. The loopback decision is taken here.
 #. Routing (``skd_tsc``). To the stream, ``skd_gref``, ``skd_pm``, the loopback
    tracker and the histogram.
 
@@ -219,6 +221,10 @@ reason.
   cycle (second review S5).
 - The reorder buffer holds the hold span plus the largest merge backlog
   (second review S3).
+- The reorder cells carry only what the sort and the loopback decision need,
+  and the 184-bit payload sits in a 1R1W RAM of DEPTH + 2 slots.
+  Keeping the whole record in every cell made the sorter a quarter of the
+  block's flip-flops.
 - The A-B phase uses a modulo-48 count kept beside the coarse count (second
   review S1), and Allan pairs need all three series valid at all three sample
   times (second review S6).

@@ -29,6 +29,13 @@ tagged CAL when ``cal_active[ch]`` is high in that same cycle.
   FIFO of 4 x N_CH entries (72 in the large build). Every group in it holds
   at least one code that has not yet left the merge, and at most 4 x N_CH
   codes are held, so the FIFO never refuses a group.
+- The group FIFO is built from two shared FIFOs of power-of-two depths, a
+  head that the merge reads and a tail behind it (16 and 64 entries in the
+  large build, 16 and 16 in the small). A group goes to the head while the
+  tail is empty and the head has room, and the tail refills the head one
+  group a cycle, so the head is empty only when the tail is. The FIFO
+  refuses a group past 4 x N_CH, so that the GROUP status bit still marks a
+  broken bound, and the tail never fills below that bound (asserted).
 
 Merge and stamp
 ---------------
@@ -136,10 +143,13 @@ it leaves at once, behind every record already due and in arrival order with
 other late records. It may leave ahead of an earlier record that is still
 held.
 
-The buffer is a row of cells sorted on {generation, key}. The record is
-placed in the cycle after the compare. It is broadcast to every cell, each
-cell compares it with its own key, and the record is placed behind every
-record at or before it, so records of equal key keep their arrival order.
+The buffer is a row of cells sorted on {generation, key}. A cell holds the
+order pair, the loopback tag, the SAMPLE and COLLIDE flags, a valid bit and
+the number of the slot that holds the rest of the record (see below). The
+record is placed in the cycle after the compare. It is broadcast to every
+cell, each cell compares it with its own key, and the record is placed
+behind every record at or before it, so records of equal key keep their
+arrival order.
 The head leaves when it was at or before W of the previous cycle and it is
 not an undecided loopback candidate. The head leaves one cycle later than a
 compare with the current W would allow. One record enters and one leaves per
@@ -162,6 +172,34 @@ cycle at most.
   placed in the buffer one cycle later. The unit ignores them in reset and
   in the cycle after it.
 
+Payload slots
+-------------
+
+The fields that only routing needs (channel, code, CAL, coarse, time, fine,
+latency, UNCAL and LAT_RANGE, 184 bits) are written to a payload RAM
+(``skd_ram_1r1w``) when the record is placed, and read back after it is
+released. The RAM has DEPTH + 2 slots (114 in the large build, three
+128 x 64 register-file macros).
+
+- A record placed in cycle p takes a free slot in cycle p, and its cell
+  carries the slot number. The head that leaves in cycle t appears with its
+  slot in cycle t+1, when the RAM is read and the slot goes back to the free
+  list. The payload arrives in cycle t+2, and the key, flags and COLLIDE and
+  MISSING decisions are delayed by one cycle to stay beside it.
+- A freed slot can be taken again from cycle t+2, so a slot is never read
+  and written in the same cycle. At most DEPTH slots sit in cells and one in
+  the read, so one slot is always free, also for a record that arrives at a
+  full buffer in a cycle with a natural or forced pop.
+- Slots come first from a counter of fresh slots, from 0 up to DEPTH + 1,
+  and then from a FIFO of freed slots (``skd_fifo``, 128 entries in the
+  large build). Reset clears the counter, the FIFO and the cells together,
+  so the first record placed after reset (three cycles after it at the
+  earliest) has a free slot and no slot is listed twice.
+
+The checker keeps a bitmap of the slots in use and asserts that a slot
+handed out is free, that a slot given back is in use, and that the slots in
+use equal the cells plus the read in flight.
+
 Loopback decision
 -----------------
 
@@ -182,7 +220,7 @@ k     kind           records
 2+    COLLIDE        every candidate goes on as a live record flagged COLLIDE
 ===== ============== =========================================================
 
-MISSING and COLLIDE pulse ``m_decision_valid`` three cycles after the
+MISSING and COLLIDE pulse ``m_decision_valid`` four cycles after the
 decision, with channel, coarse, fine and time at zero. A SAMPLE pulses when
 its record leaves the buffer, with that record's channel, coarse, fine and
 corrected time, so it can come some cycles after the decision. After a
@@ -194,7 +232,7 @@ record, and it sets the sticky ``STRAY`` bit.
 Routing
 -------
 
-Released records are routed in release order, three cycles after release.
+Released records are routed in release order, four cycles after release.
 
 =================================== ==============================================
 record                              destination
@@ -259,7 +297,21 @@ channel in flight, and test ``latency_rise`` raises one channel's latency by
 16 periods with records in flight and checks that W holds, that LATE is set
 and that nothing is lost.
 
+Three tests of the error build aim at the payload slots, with the slot
+checker on. ``full_arrival_at_pop`` fills the buffer and then brings one
+record a cycle, so that records meet the full buffer both at natural and at
+forced pops (each case is counted and must occur). ``reset_then_full``
+resets the unit with the buffer full and records in flight, then fills it
+past full again. ``first_arrival_after_reset`` drives a corrected record in
+every cycle from the end of reset and checks that the first one is placed
+three cycles after reset (the watermark is still filling then, which is why
+the test runs in the error build). Each checks that every record leaves
+exactly once.
+Test ``group_backlog`` fills the group FIFO past its head FIFO (34 groups in
+the large build) and checks merge order and timing.
+
 The formal harnesses in ``formal/tsc`` check capture and merge at 3
-channels, and the reorder buffer at 4 cells with 6-bit keys in a single
-generation. Their
-properties, assumptions and results are listed in formal/tsc/README.rst.
+channels, the reorder buffer at 4 cells with 6-bit keys in a single
+generation, and the payload slots at 4 cells and 6 slots with reset in any
+cycle. Their properties, assumptions and results are listed in
+formal/tsc/README.rst.
