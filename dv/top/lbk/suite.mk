@@ -1,4 +1,1 @@
 include dv/top/top.mk
-
-# The capture unit's watermark assertion fires whenever a latency in use
-# rises, see dv/model/QUESTIONS.rst.
