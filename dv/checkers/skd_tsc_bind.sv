@@ -12,6 +12,7 @@ bind skd_tsc skd_tsc_checker #(
     .accept_cal     (u_capture.in_cal_reg),
     .accept_coarse  (u_capture.in_coarse_reg),
     .group_overflow (group_overflow),
+    .group_tail_full(u_capture.u_group_fifo.tail_refused),
     .group_level    (8'(u_capture.group_level)),
     .flight_overflow(flight_overflow),
     .emit_valid     (emit_valid),
@@ -72,4 +73,22 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
     .m_key        (m_key),
     .m_sample     (m_sample),
     .head_due_reg (head_due_reg)
+);
+
+bind skd_tsc_buffer skd_tsc_slots_checker #(
+    .SLOTS  (SLOTS),
+    .SLOT_W (SLOT_W),
+    .LEVEL_W($clog2(DEPTH + 1))
+) u_skd_tsc_slots_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .alloc        (write),
+    .alloc_slot   (alloc_slot),
+    .free         (read),
+    .free_slot    (release_slot),
+    .fresh_left   (u_slots.fresh_left),
+    .list_valid   (u_slots.list_valid),
+    .list_ready   (u_slots.list_ready),
+    .level        (level),
+    .release_valid(release_valid)
 );
