@@ -60,6 +60,63 @@ EDF = {"white_fm": edf_white_fm, "random_walk_fm": edf_random_walk_fm,
        "white_pm": edf_white_pm}
 
 
+# EXACT FORMS FOR A DECIMATED LEVEL
+# The estimate of a level is a sum of squares of second differences, each a
+# linear form in the independent Gaussian draws of the generators above. Its
+# mean gives the Allan variance from the definition, and the equivalent
+# degrees of freedom are those of the chi-squared law with the same mean and
+# variance, edf = 2 E^2 / Var (Handbook of Frequency Stability Analysis, NIST
+# Special Publication 1065, section on chi-squared confidence intervals, and
+# C. A. Greenhall and W. J. Riley, "Uncertainty of stability variances based
+# on finite differences", PTTI 2003). For second differences d_n with
+# autocovariance R(j) between samples j apart, over N consecutive pairs,
+#
+#   E = N R(0),  Var = 2 sum over i, k of R(i - k)^2,
+#   edf = N R(0)^2 / (R(0)^2 + 2 sum_{j=1}^{N-1} (1 - j/N) R(j)^2)
+#
+# and the Allan variance at tau = span x tau0 is R(0) / (2 tau^2).
+def difference_weights(kind, span):
+    """Weights of the epoch draws in x[n] - 2 x[n - span] + x[n - 2 span],
+    oldest first, per unit deviation (and per ns of tau0 for the FM kinds)."""
+    # Epoch frequencies of the older and the newer average.
+    blocks = np.concatenate((-np.ones(span), np.ones(span)))
+    if kind == "white_fm":
+        return blocks
+    if kind == "random_walk_fm":
+        # A step moves every later frequency, so its weight is the sum of
+        # the block weights from its epoch on. The first sum is zero.
+        return np.cumsum(blocks[::-1])[::-1][1:]
+    if kind == "white_pm":
+        weights = np.zeros(2 * span + 1)
+        weights[[0, span, 2 * span]] = (1.0, -2.0, 1.0)
+        return weights
+    raise ValueError(f"no weights for {kind}")
+
+
+def difference_autocovariance(components, span, spacing, count):
+    """R(j), j = 0 to count - 1, in ns^2, for samples `spacing` epochs apart.
+    components are (kind, deviation, tau0 in ns) of independent sources."""
+    result = np.zeros(count)
+    for kind, deviation, tau0_ns in components:
+        weights = difference_weights(kind, span)
+        scale = deviation ** 2 * (tau0_ns ** 2 if kind != "white_pm" else 1.0)
+        for j in range(min(count, (len(weights) - 1) // spacing + 1)):
+            shift = j * spacing
+            result[j] += scale * float(np.dot(weights[:len(weights) - shift], weights[shift:]))
+    return result
+
+
+def level_avar_edf(components, span, spacing, pairs, tau0_ns):
+    """Allan variance at tau = span x tau0 and the edf of its estimate over
+    `pairs` consecutive pairs of a level that samples every `spacing`
+    epochs at a lag of span / spacing samples."""
+    covariance = difference_autocovariance(components, span, spacing, pairs)
+    tau_ns = span * tau0_ns
+    lags = np.arange(1, pairs)
+    spread = covariance[0] ** 2 + 2.0 * np.sum((1.0 - lags / pairs) * covariance[1:] ** 2)
+    return covariance[0] / (2.0 * tau_ns ** 2), pairs * covariance[0] ** 2 / spread
+
+
 # CHI-SQUARED QUANTILES
 def _lower_gamma_regularized(a, x):
     if x <= 0.0:

@@ -22,8 +22,12 @@ CYCLES_PER_EPOCH = 3200
 AVAR_INVALID = 0x010
 AVAR_MISSED = 0x014
 WORDS = SERIES + HAT
-NOISE = {"white_fm": (theory.white_fm_phase, theory.avar_white_fm),
-         "random_walk_fm": (theory.random_walk_fm_phase, theory.avar_random_walk_fm)}
+NOISE = {"white_fm": theory.white_fm_phase, "random_walk_fm": theory.random_walk_fm_phase}
+
+# Rounding a phase to the fine unit adds white phase noise of one twelfth of
+# a unit squared. x_BG carries the rounding of both x_AG and x_AB.
+ROUNDING_NS = 1.0 / FINE / np.sqrt(12.0)
+ROUNDINGS = {"AG": 1, "BG": 2, "AB": 1}
 
 
 def result_offset(level, word):
@@ -145,27 +149,36 @@ async def test_aging_1s(dut):
 async def theory_case(dut, kind, seed, sigmas):
     """Every pair variance of a level with at least 32 pairs lies in the
     95% interval of the theoretical variance at its equivalent degrees of
-    freedom, and the design matches the model."""
+    freedom, and the design matches the model.
+
+    The variance and the edf are those of the generator itself, a discrete
+    series at tau0 = I, taken exactly from the autocovariance of the second
+    differences (theory.level_avar_edf). For random-walk FM with step
+    deviation q this gives q^2 (2 m^2 + 1) / (6 m) at m epochs, not the
+    continuous m q^2 / 3, and an edf that differs from the Howe
+    approximation by up to 8% at the lower levels."""
     rng = np.random.default_rng(seed)
     epochs = 400 * SCALE
-    make, variance = NOISE[kind]
-    a, b, g = (make(epochs, sigma, 1e4, rng) for sigma in sigmas)
+    make = NOISE[kind]
+    tau0_ns = 1e4
+    a, b, g = (make(epochs, sigma, tau0_ns, rng) for sigma in sigmas)
     x_ag, x_ab = pair_series((a, b, g))
     design, failures, checked = await run_series(dut, 10, x_ag, x_ab, np.full(epochs, 7))
     pairs_of = {"AG": (0, 2), "BG": (1, 2), "AB": (0, 1)}
     for level in checked:
         result = design[level]
-        points = result["N"] + 2 * level_lag(level)
-        edf = theory.EDF[kind](points, level_lag(level))
+        spacing = level_spacing(level)
+        span = level_lag(level) * spacing
         for name, (first, second) in pairs_of.items():
-            truth = (variance(sigmas[first], 1 << level) + variance(sigmas[second], 1 << level))
+            components = [(kind, sigmas[first], tau0_ns), (kind, sigmas[second], tau0_ns)]
+            components += [("white_pm", ROUNDING_NS, tau0_ns)] * ROUNDINGS[name]
+            truth, edf = theory.level_avar_edf(components, span, spacing, result["N"], tau0_ns)
             low, high = theory.confidence_interval(truth, edf)
             dut._log.info(f"{kind} level {level} {name}: {result[name]:.4e} in "
                           f"[{low:.4e}, {high:.4e}], edf {edf:.1f}")
             if not low <= result[name] <= high:
                 failures.append(f"{kind} level {level} {name}: {result[name]:.4e} outside "
-                                f"[{low:.4e}, {high:.4e}] (edf {edf:.1f}, spacing "
-                                f"{level_spacing(level)})")
+                                f"[{low:.4e}, {high:.4e}] (edf {edf:.1f}, spacing {spacing})")
     assert checked, "no level reached 32 pairs"
     assert not failures, "\n".join(failures[:20])
 
