@@ -145,16 +145,19 @@ class ReferenceModel:
             self.fifo.pop(0)
             self.counts["stale"] += 1
 
-    def epoch(self, tick, previous_tick, predicted=None):
+    def epoch(self, tick, previous_tick, predicted=None, interval_us=10, grid=None):
         """Decision of the epoch whose tick is in cycle `tick`. The program
         writes PREDICTED as the offset of every valid epoch, so the gate of
-        the next one is centred there."""
+        the next one is centred there. grid is the epoch's grid time, by
+        default the grid time at or before the ToD of the tick."""
         if predicted is None:
             predicted = self.predicted
-        tod = self.gnss.stamp.tod
-        grid = tod.fine(tick)
-        grid = grid - grid % INTERVAL_FINE
-        tag_k = (grid // INTERVAL_FINE) & 0xFF
+        interval_fine = interval_us * 65_536_000
+        self.unit.interval = interval_fine
+        if grid is None:
+            grid = self.gnss.stamp.tod.fine(tick)
+            grid = grid - grid % interval_fine
+        tag_k = (grid // interval_fine) & 0xFF
         mode = self.unit.mode
         gnss_channel = self.gnss.bench.gnss_channel
         arrived = [strobe for strobe in self.gnss.stamp.driver.driven
