@@ -1,0 +1,16 @@
+import os
+import sys
+
+import cocotb
+
+sys.path.append(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from interval_case import interval_round_trip, summary  # noqa: E402
+
+
+@cocotb.test()
+async def test_interval_1ms_round_trip_locked(dut):
+    # 10 us to 1 ms and back, three epochs at 1 ms.
+    run = await interval_round_trip(dut, 82, 1000, 3)
+    dut._log.info(f"epochs {summary(run)}")
+    assert not run.failures, "\n".join(run.failures[:30])

@@ -1,0 +1,11 @@
+import cocotb
+
+from interval_case import interval_round_trip, summary
+
+
+@cocotb.test()
+async def test_interval_20us_round_trip_locked(dut):
+    # 10 us to 20 us and back, four epochs at 20 us.
+    run = await interval_round_trip(dut, 81, 20, 4)
+    dut._log.info(f"epochs {summary(run)}")
+    assert not run.failures, "\n".join(run.failures[:30])
