@@ -4,6 +4,8 @@ from epoch_bench import AG_VALID, AB_VALID, BG_VALID, EpochRun
 from gnss_bench import INTERVAL_CYCLES
 from gref import ACQUISITION, TRACKING
 from records import check_stream
+from timebase import FINE_PER_NS, NS_PER_S
+from top_bench import TOD
 
 UTC_FRACTION_PS = 0.3e12 + 1234.5
 LEAD_PS = 40_000.0
@@ -12,6 +14,15 @@ LEAD_PS = 40_000.0
 def count_before_wrap(cycle):
     # Coarse count to deposit so that the count wraps to zero in `cycle`.
     return (1 << 32) - cycle
+
+
+async def snapshot(bench):
+    await bench.write(TOD + 0x000, 1)
+    coarse = await bench.read(TOD + 0x010)
+    sec = await bench.read(TOD + 0x014) | (await bench.read(TOD + 0x018) & 0xFFFF) << 32
+    ns = await bench.read(TOD + 0x01C) & 0x3FFFFFFF
+    frac = await bench.read(TOD + 0x020) & 0xFFFF
+    return coarse, (sec * NS_PER_S + ns) * FINE_PER_NS + frac
 
 
 def modes(run):
@@ -38,6 +49,13 @@ async def test_wrap_in_tracking(dut):
     while len(run.results) < epochs:
         await run.epoch(label="wrap")
     dut._log.info(f"epoch interrupt after each tick by {run.check_ticks()} cycles")
+    # The snapshot pairs the count with the time, so the count after the
+    # wrap must name the cycle whose time the model gives.
+    coarse, time = await snapshot(run.bench)
+    cycle = (coarse - run.coarse_start) % (1 << 32)
+    if time != run.stamp.tod.fine(cycle) or cycle <= wrap:
+        run.failures.append(f"snapshot count {coarse} time {time}, model time "
+                            f"{run.stamp.tod.fine(cycle)} at cycle {cycle}")
     await run.bench.cycles.wait(400)
     run.stamp.expect_driven()
     failures, records = check_stream(run.stamp.model, run.stamp.stream.records,
