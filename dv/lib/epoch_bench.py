@@ -134,13 +134,13 @@ class EpochRun:
 
     # GRID
     def next_tick(self):
-        """Cycle and grid time of the next tick, and whether it changes the
-        interval. A step that the tick applies moves the grid time."""
+        """Cycle and grid time of the next tick, whether it changes the
+        interval and whether it applies a step, which moves the grid time."""
         tod = self.stamp.tod
         interval_fine = self.interval_us * 65_536_000
         grid = self.grid + interval_fine
         tick = tod.tick_cycles([grid], start=self.tick + 1)[0]
-        changed = False
+        changed = stepped = False
         if (self.interval_pending and self.interval_pending[1] + 8 <= tick
                 and grid % FINE_PER_S == 0):
             self.interval_us = self.interval_pending[0]
@@ -151,11 +151,12 @@ class EpochRun:
             seconds, intervals, remainder, _, onto_utc = self.step_pending
             self.step_pending = None
             tod.step(tick, seconds, intervals, remainder)
+            stepped = True
             moved = seconds * FINE_PER_S + intervals * interval_fine
             grid += moved
             if not onto_utc:
                 self.whole_offset += moved
-        return tick, grid, changed
+        return tick, grid, changed, stepped
 
     # RECEIVER AND HOST CORRECTIONS
     def send_pulse(self, grid):
@@ -178,7 +179,7 @@ class EpochRun:
         """Runs to the next tick and checks its decision and phase set."""
         bench = self.bench
         previous = self.tick
-        tick, grid, changed = self.next_tick()
+        tick, grid, changed, stepped = self.next_tick()
         # The pulse of the coming epoch is known once the step and the
         # interval of its tick are, and its correction goes ahead of it.
         if send:
@@ -188,7 +189,8 @@ class EpochRun:
         self.tick, self.grid = tick, grid
         self.set_count += 1
         result = self.reference.epoch(tick, previous, interval_us=self.interval_us, grid=grid)
-        result.update(tick=tick, grid=grid, interval=self.interval_us, changed=changed)
+        result.update(tick=tick, grid=grid, interval=self.interval_us, changed=changed,
+                      stepped=stepped)
         self.results.append(result)
         await self._check_reference(result, label)
         await self._check_phases(result, label)

@@ -60,11 +60,12 @@ def checks(run, interval_us, epochs_at_interval):
     modes = [result["mode"] for result in run.results[locked:]]
     if any(mode != TRACKING for mode in modes):
         run.failures.append(f"model lost lock: modes {modes}")
-    # The epoch number jumps at a change (seconds times the new E), so the
-    # correction of a change epoch goes stale when its tag lies at or before
-    # the last closed tag. Every other epoch after lock is valid.
+    # The epoch number jumps at a change (seconds times the new E) and at a
+    # step of whole intervals, so the correction of such an epoch goes stale
+    # when its tag lies at or before the last closed tag. Every other epoch
+    # after lock is valid.
     invalid = [result["tick"] for result in run.results[locked:]
-               if not result["valid"] and not result["changed"]]
+               if not (result["valid"] or result["changed"] or result["stepped"])]
     if invalid:
         run.failures.append(f"model has invalid epochs after lock at ticks {invalid}")
     at_interval = [result for result in run.results if result["interval"] == interval_us]
