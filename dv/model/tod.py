@@ -67,7 +67,9 @@ class TimeOfDay:
 
     def _jump(self, cycle, amount):
         base = self.t_u(cycle) + amount
-        increment = self.pieces[-1][2]
+        # The increment in force at the jump, not that of a later rate or
+        # slew piece.
+        increment = [piece for piece in self.pieces if piece[0] <= cycle][-1][2]
         later = [piece for piece in self.pieces if piece[0] > cycle]
         self.pieces = [piece for piece in self.pieces if piece[0] < cycle]
         self.pieces.append((cycle, base, increment))
