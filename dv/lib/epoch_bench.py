@@ -1,10 +1,12 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from board_bench import DacSlave
 from gnss_bench import CLOSE, INTERVAL_CYCLES, INTERVAL_FINE, GnssBench, ReferenceModel
 from pm import PhaseModel
+from servo import Servo
 from timebase import signed
-from top_bench import CSR, PM, TOD, TopBench
+from top_bench import CSR, PM, SRV, TOD, TopBench
 
 FINE_PER_S = 10**9 * 65_536
 COUNT_MASK = (1 << 32) - 1
@@ -14,6 +16,7 @@ READ_AFTER_TICK = CLOSE + 300        # decision and program start are both done
 INTERVAL = TOD + 0x030
 INTERVAL_ACTIVE = TOD + 0x034
 TOD_STATUS = TOD + 0x004
+RATE_ACTIVE = TOD + 0x03C
 IRQ_STATUS = CSR + 0x010
 IRQ_ENABLE = CSR + 0x014
 IRQ_EPOCH = 1 << 0
@@ -46,7 +49,7 @@ class EpochRun:
     from cycle 1 on."""
 
     def __init__(self, dut, seed, utc_fraction_ps, lead_ps, watchdog, coarse_start=0,
-                 a_offset=5e-8, b_offset=3e-6, user_channels=False):
+                 a_offset=5e-8, b_offset=3e-6, user_channels=False, with_b=True):
         self.bench = TopBench(dut, seed=seed, watchdog=watchdog)
         self.gnss = GnssBench(self.bench, seed, utc_fraction_ps=utc_fraction_ps)
         self.stamp = self.gnss.stamp
@@ -54,6 +57,9 @@ class EpochRun:
         self.stamp.oscillator_b.offset = b_offset
         if user_channels:
             self.stamp.enable |= (1 << self.bench.n_in) - 1
+        self.with_b = with_b
+        if not with_b:
+            self.stamp.driver.oscillator_b = None
         self.reference = ReferenceModel(self.gnss)
         self.phase = PhaseModel()
         self.lead = lead_ps
@@ -66,6 +72,11 @@ class EpochRun:
         self.grid = None
         self.set_count = 0
         self.irq_rises = []
+        self.servo = None
+        self.servo_from = None               # ack cycle of the enable
+        self.rate = 0                        # rate in force in the model
+        self.rate_next = None                # rate of the last servo run
+        self.dac = DacSlave(dut, self.bench.cycles, self.stamp.clock)
         self.pulses = {}                     # epoch grid time -> (index, tag)
         self.results = []
         self.failures = []
@@ -83,6 +94,7 @@ class EpochRun:
         await self.gnss.start()
         await bench.write(IRQ_ENABLE, IRQ_EPOCH)
         cocotb.start_soon(self._watch_irq())
+        self.dac.start()
 
         # The ToD is stepped onto UTC plus the lead at the second tick. The
         # two epochs up to it have no pulse.
@@ -132,6 +144,17 @@ class EpochRun:
         await bench.write(TOD + 0x000, 2)
         self.step_pending = (seconds, intervals, remainder, bench.cycles.now(), onto_utc)
 
+    async def enable_servo(self, config):
+        """Servo on from the next tick, with the configuration's loop and DAC
+        range. The program's requests are run through the servo model."""
+        bench = self.bench
+        await bench.write(SRV + 0x04, config.fit_log2 << 8 | config.tc_log2)
+        await bench.write(SRV + 0x0C, config.dac_min)
+        await bench.write(SRV + 0x10, config.dac_max)
+        await bench.write(SRV + 0x00, 1)
+        self.servo = Servo(config)
+        self.servo_from = bench.cycles.now()
+
     # GRID
     def next_tick(self):
         """Cycle and grid time of the next tick, whether it changes the
@@ -140,6 +163,11 @@ class EpochRun:
         interval_fine = self.interval_us * 65_536_000
         grid = self.grid + interval_fine
         tick = tod.tick_cycles([grid], start=self.tick + 1)[0]
+        if self.rate_next is not None:
+            # The program's rate of the last epoch is taken at this tick.
+            self.rate = self.rate_next
+            self.rate_next = None
+            tod.set_rate(tick, self.rate)
         changed = stepped = False
         if (self.interval_pending and self.interval_pending[1] + 8 <= tick
                 and grid % FINE_PER_S == 0):
@@ -194,6 +222,7 @@ class EpochRun:
         self.results.append(result)
         await self._check_reference(result, label)
         await self._check_phases(result, label)
+        await self._run_servo(result, label)
         await bench.write(IRQ_STATUS, IRQ_EPOCH)
         return result
 
@@ -247,7 +276,8 @@ class EpochRun:
                 expected["e_t"] = result["oc"]
         record = self._b_record(result["grid"], result["tick"])
         if record is None:
-            self.failures.append(f"{where}: the board sent no B record")
+            if self.with_b:
+                self.failures.append(f"{where}: the board sent no B record")
         else:
             fine = self.stamp.model.tables[record.channel][record.code]
             valid, origin, x_ab = model.b_sample(self.coarse_start + record.coarse, fine, 0)
@@ -270,6 +300,37 @@ class EpochRun:
                 self.failures.append(f"{where}: {name} {seen[name]}, model {value}")
         result["phases"] = seen
         result["flags"] = status & 0x3F
+
+    async def _run_servo(self, result, label):
+        where = f"{label} epoch at tick {result['tick']} ({result['interval']} us)"
+        # The program's rate is rounded from a fixed-point product, which may
+        # round the other way from float64 at a half.
+        active = signed(await self.bench.read(RATE_ACTIVE), 32)
+        if abs(active - self.rate) > 1:
+            self.failures.append(f"{where}: RATE_ACTIVE {active}, model {self.rate}")
+        if self.servo is None or result["tick"] <= self.servo_from:
+            return
+        error_valid = bool(result["flags"] & ET_VALID)
+        outcome = self.servo.epoch(result["mode"], result["oc"] if error_valid else 0,
+                                   error_valid, result["residual"], result["valid"], False,
+                                   result["interval"] * 1000.0)
+        if outcome.step is not None or outcome.slew is not None:
+            self.failures.append(f"{where}: the model's servo asks for a step or slew")
+        self.rate_next = outcome.rate
+        result["servo"] = (outcome.rate, outcome.dac)
+
+    def check_dac_frames(self):
+        """Frames start in the cycle after a tick: D_base at the first tick
+        after reset, then at each tick the code of the servo run before it."""
+        expected = [(self.results[0]["tick"], self.servo.config.dac_base)]
+        for index, result in enumerate(self.results[:-1]):
+            if "servo" in result:
+                expected.append((self.results[index + 1]["tick"], result["servo"][1]))
+        seen = [(start - 1, code) for start, _, code in self.dac.frames]
+        if seen[:len(expected)] != expected:
+            self.failures.append(f"DAC frames (tick, code) {seen}, model {expected}")
+        self.failures += self.dac.errors
+        return len(expected)
 
     async def check_counters(self):
         counts = await self.gnss.counters()

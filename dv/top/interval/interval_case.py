@@ -1,13 +1,22 @@
 from epoch_bench import AG_ORIGIN, EpochRun
 from gnss_bench import INTERVAL_CYCLES, INTERVAL_PS
 from gref import TRACKING
+from servo import ServoConfig
 
 LEAD_PS = 40_000.0
 SECOND_EPOCH = 14                    # the first whole second, in 10 us epochs after reset
 INTERVAL_PENDING = 1 << 3            # TOD STATUS
 
 
-async def interval_round_trip(dut, seed, interval_us, epochs_at_interval, epochs_after=6):
+# The servo case pins the DAC to D_base, so the integrator is held and the
+# loop is proportional only. A's frequency against the ensemble then stays
+# zero, and the rate depends on e_T and the interval alone. B sends no
+# edges, so the ensemble is A alone.
+SERVO = ServoConfig(tc_log2=12, dac_min=0x80000, dac_max=0x80000)
+
+
+async def interval_round_trip(dut, seed, interval_us, epochs_at_interval, epochs_after=6,
+                              servo=False):
     """10 us to `interval_us` at a whole second and back at the next one,
     with the reference locked throughout. After the first change the host
     steps the ToD by whole intervals to `epochs_at_interval` epochs before
@@ -17,7 +26,7 @@ async def interval_round_trip(dut, seed, interval_us, epochs_at_interval, epochs
     cycles_at_interval = epochs_at_interval * interval_us * 480
     watchdog = (SECOND_EPOCH + epochs_after + 8) * INTERVAL_CYCLES + 2 * cycles_at_interval
     utc_fraction_ps = 1e12 - SECOND_EPOCH * INTERVAL_PS + 1234.5
-    run = EpochRun(dut, seed, utc_fraction_ps, LEAD_PS, watchdog)
+    run = EpochRun(dut, seed, utc_fraction_ps, LEAD_PS, watchdog, with_b=not servo)
     await run.start()
 
     # LOCK AT 10 US
@@ -25,6 +34,8 @@ async def interval_round_trip(dut, seed, interval_us, epochs_at_interval, epochs
         await run.epoch(label="acquisition")
         if len(run.results) > SECOND_EPOCH - 4:
             raise AssertionError(f"no lock before the whole second: {summary(run)}")
+    if servo:
+        await run.enable_servo(SERVO)
     await run.request_interval(interval_us)
     if not await run.tod_status() & INTERVAL_PENDING:
         run.failures.append("interval request not pending")
@@ -42,6 +53,8 @@ async def interval_round_trip(dut, seed, interval_us, epochs_at_interval, epochs
     for _ in range(epochs_after):
         await run.epoch(label="10 us again")
     dut._log.info(f"epoch interrupt after each tick by {run.check_ticks()} cycles")
+    if servo:
+        dut._log.info(f"{run.check_dac_frames()} DAC frames compared")
     await run.check_counters()
     checks(run, interval_us, epochs_at_interval)
     return run
@@ -49,7 +62,8 @@ async def interval_round_trip(dut, seed, interval_us, epochs_at_interval, epochs
 
 def summary(run):
     return [(result["tick"], result["interval"], result["mode"], int(result["valid"]),
-             result.get("flags"), result.get("phases")) for result in run.results]
+             result.get("flags"), result.get("phases"), result.get("servo"))
+            for result in run.results]
 
 
 def checks(run, interval_us, epochs_at_interval):

@@ -9,3 +9,11 @@ async def test_interval_20us_round_trip_locked(dut):
     run = await interval_round_trip(dut, 81, 20, 4)
     dut._log.info(f"epochs {summary(run)}")
     assert not run.failures, "\n".join(run.failures[:30])
+
+
+@cocotb.test()
+async def test_interval_20us_round_trip_servo(dut):
+    # The same with the servo on from lock, proportional only.
+    run = await interval_round_trip(dut, 83, 20, 4, servo=True)
+    dut._log.info(f"epochs {summary(run)}")
+    assert not run.failures, "\n".join(run.failures[:30])

@@ -14,3 +14,11 @@ async def test_interval_1ms_round_trip_locked(dut):
     run = await interval_round_trip(dut, 82, 1000, 3)
     dut._log.info(f"epochs {summary(run)}")
     assert not run.failures, "\n".join(run.failures[:30])
+
+
+@cocotb.test()
+async def test_interval_1ms_round_trip_servo(dut):
+    # The same with the servo on from lock, proportional only.
+    run = await interval_round_trip(dut, 84, 1000, 3, servo=True)
+    dut._log.info(f"epochs {summary(run)}")
+    assert not run.failures, "\n".join(run.failures[:30])
