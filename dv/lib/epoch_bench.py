@@ -42,7 +42,10 @@ class EpochRun:
     epoch number that the ToD gives the pulse's grid time. After a step of
     whole intervals that number differs from UTC's, and the host, which
     made the step, tags by the ToD. Every epoch the decision of the
-    reference and the published phase set are read and compared.
+    reference, the published phase set and the rate in force are read and
+    compared. Once the servo is enabled its model runs on the model's e_T,
+    and its rate moves the model's ToD from the next tick. Without B the
+    board sends no edges of oscillator B.
 
     With `coarse_start` the testbench deposits the coarse count right after
     reset, so that the count of cycle n is coarse_start + n modulo 2^32

@@ -9,9 +9,11 @@ INTERVAL_PENDING = 1 << 3            # TOD STATUS
 
 
 # The servo case pins the DAC to D_base, so the integrator is held and the
-# loop is proportional only. A's frequency against the ensemble then stays
-# zero, and the rate depends on e_T and the interval alone. B sends no
-# edges, so the ensemble is A alone.
+# loop is proportional only. B sends no edges, so the ensemble is A alone,
+# and A's frequency against it stays zero. The rate then depends on e_T and
+# the interval alone. This keeps the ensemble's frequencies, which are held
+# per epoch and whose handling at an interval change is not specified, out
+# of the case.
 SERVO = ServoConfig(tc_log2=12, dac_min=0x80000, dac_max=0x80000)
 
 
