@@ -24,10 +24,11 @@ BUILD_small   := N_IN=4 N_OUT=2 N_TAU=11
 # The shared blocks are also linted on their own, at sizes that tile the
 # macros in both directions.
 LIBRARY_FILES := rtl/common/skd_common.f
-LIBRARY_TOPS  := skd_fifo skd_ram_1rw skd_ram_1r1w
-LIBRARY_PARAMS_skd_fifo     := WIDTH=8 DEPTH=16
-LIBRARY_PARAMS_skd_ram_1rw  := DEPTH=4608 WIDTH=80 ADDR_W=13
-LIBRARY_PARAMS_skd_ram_1r1w := DEPTH=300 WIDTH=100 ADDR_W=9
+LIBRARY_TOPS  := skd_fifo skd_ram_1rw skd_ram_1r1w skd_event_counter
+LIBRARY_PARAMS_skd_fifo          := WIDTH=8 DEPTH=16
+LIBRARY_PARAMS_skd_ram_1rw       := DEPTH=4608 WIDTH=80 ADDR_W=13
+LIBRARY_PARAMS_skd_ram_1r1w      := DEPTH=300 WIDTH=100 ADDR_W=9
+LIBRARY_PARAMS_skd_event_counter := WIDTH=32 STEP_W=6
 
 help:
 	@echo "targets: test coverage lint elab formal mutants unit-NAME top-NAME long-NAME"
