@@ -112,9 +112,9 @@ module skd_alu (
   // HOST STATE
   reg overrun_seen_reg;
   reg timeout_seen_reg;
-  reg [COUNT_W-1:0] overrun_count_reg;
-  reg [COUNT_W-1:0] run_count_reg;
-  reg [COUNT_W-1:0] timeout_count_reg;
+  wire [COUNT_W-1:0] overrun_count;
+  wire [COUNT_W-1:0] run_count;
+  wire [COUNT_W-1:0] timeout_count;
   reg [CYCLE_W-1:0] last_cycles_reg;
   reg [CYCLE_W-1:0] worst_cycles_reg;
   reg reg_ack_reg;
@@ -438,42 +438,16 @@ module skd_alu (
 
   always @(posedge clk) begin
     if (rst) begin
-      overrun_seen_reg  <= 1'b0;
-      timeout_seen_reg  <= 1'b0;
-      overrun_count_reg <= {COUNT_W{1'b0}};
-      run_count_reg     <= {COUNT_W{1'b0}};
-      timeout_count_reg <= {COUNT_W{1'b0}};
-      last_cycles_reg   <= {CYCLE_W{1'b0}};
-      worst_cycles_reg  <= {CYCLE_W{1'b0}};
+      overrun_seen_reg <= 1'b0;
+      timeout_seen_reg <= 1'b0;
+      last_cycles_reg  <= {CYCLE_W{1'b0}};
+      worst_cycles_reg <= {CYCLE_W{1'b0}};
     end else begin
       // status bits, write one to clear, an event in the same cycle wins
       overrun_seen_reg <= start_overrun ||
           (overrun_seen_reg && !(status_write && s_reg_wdata[STATUS_OVERRUN]));
       timeout_seen_reg <= run_timeout ||
           (timeout_seen_reg && !(status_write && s_reg_wdata[STATUS_TIMEOUT]));
-
-      // counters saturate and clear on any write, an event in the same cycle wins
-      if (start_overrun) begin
-        if (overrun_count_reg != {COUNT_W{1'b1}}) begin
-          overrun_count_reg <= overrun_count_reg + 1'b1;
-        end
-      end else if (host_write && (s_reg_addr == REG_OVERRUN_COUNT)) begin
-        overrun_count_reg <= {COUNT_W{1'b0}};
-      end
-      if (run_done) begin
-        if (run_count_reg != {COUNT_W{1'b1}}) begin
-          run_count_reg <= run_count_reg + 1'b1;
-        end
-      end else if (host_write && (s_reg_addr == REG_RUN_COUNT)) begin
-        run_count_reg <= {COUNT_W{1'b0}};
-      end
-      if (run_timeout) begin
-        if (timeout_count_reg != {COUNT_W{1'b1}}) begin
-          timeout_count_reg <= timeout_count_reg + 1'b1;
-        end
-      end else if (host_write && (s_reg_addr == REG_TIMEOUT_COUNT)) begin
-        timeout_count_reg <= {COUNT_W{1'b0}};
-      end
 
       // cycle counts of the last and the worst run
       if (run_done) begin
@@ -486,6 +460,40 @@ module skd_alu (
       end
     end
   end
+
+  // counters saturate and clear on any write, an event in the same cycle wins
+  skd_event_counter #(
+      .WIDTH     (COUNT_W),
+      .CLEAR_RULE("EVENT_WINS")
+  ) u_overrun_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_write && (s_reg_addr == REG_OVERRUN_COUNT)),
+      .step (start_overrun),
+      .count(overrun_count)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (COUNT_W),
+      .CLEAR_RULE("EVENT_WINS")
+  ) u_run_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_write && (s_reg_addr == REG_RUN_COUNT)),
+      .step (run_done),
+      .count(run_count)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (COUNT_W),
+      .CLEAR_RULE("EVENT_WINS")
+  ) u_timeout_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_write && (s_reg_addr == REG_TIMEOUT_COUNT)),
+      .step (run_timeout),
+      .count(timeout_count)
+  );
 
   reg [`SKD_REG_DATA_W-1:0] reg_read_value;
   reg                       reg_unmapped;
@@ -500,11 +508,11 @@ module skd_alu (
         reg_read_value[STATUS_TIMEOUT] = timeout_seen_reg;
       end
       REG_SAT_FLAGS: reg_read_value = {{(`SKD_REG_DATA_W - `SKD_ALU_SAT_W) {1'b0}}, sat_reg};
-      REG_OVERRUN_COUNT: reg_read_value = overrun_count_reg;
-      REG_RUN_COUNT: reg_read_value = run_count_reg;
+      REG_OVERRUN_COUNT: reg_read_value = overrun_count;
+      REG_RUN_COUNT: reg_read_value = run_count;
       REG_LAST_CYCLES: reg_read_value = {16'd0, last_cycles_reg};
       REG_WORST_CYCLES: reg_read_value = {16'd0, worst_cycles_reg};
-      REG_TIMEOUT_COUNT: reg_read_value = timeout_count_reg;
+      REG_TIMEOUT_COUNT: reg_read_value = timeout_count;
       default: begin
         reg_read_value = {`SKD_REG_DATA_W{1'b0}};
         reg_unmapped   = 1'b1;

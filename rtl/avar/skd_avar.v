@@ -396,8 +396,8 @@ module skd_avar #(
   wire             host_invalid_clear;
   wire             host_missed_clear;
   wire [REG_W-1:0] host_wdata;
-  reg  [REG_W-1:0] invalid_count_reg;
-  reg  [REG_W-1:0] missed_count_reg;
+  wire [REG_W-1:0] invalid_count;
+  wire [REG_W-1:0] missed_count;
 
   skd_avar_host #(
       .N_TAU        (N_TAU),
@@ -420,8 +420,8 @@ module skd_avar #(
       .last_due       (last_due),
       .due            (due),
       .floor_host     (floor_host_reg),
-      .invalid_count  (invalid_count_reg),
-      .missed_count   (missed_count_reg),
+      .invalid_count  (invalid_count),
+      .missed_count   (missed_count),
       .result_wr_en   (result_write),
       .result_wr_addr (result_wr_addr),
       .result_written (result_written_reg),
@@ -457,22 +457,26 @@ module skd_avar #(
   end
 
   // COUNTERS
-  always @(posedge clk) begin
-    if (rst) begin
-      invalid_count_reg <= {REG_W{1'b0}};
-      missed_count_reg  <= {REG_W{1'b0}};
-    end else begin
-      if (host_invalid_clear) begin
-        invalid_count_reg <= {REG_W{1'b0}};
-      end else if (tick && !sample_valid && !(&invalid_count_reg)) begin
-        invalid_count_reg <= invalid_count_reg + 1'b1;
-      end
-      if (host_missed_clear) begin
-        missed_count_reg <= {REG_W{1'b0}};
-      end else if (missed && !(&missed_count_reg)) begin
-        missed_count_reg <= missed_count_reg + 1'b1;
-      end
-    end
-  end
+  skd_event_counter #(
+      .WIDTH     (REG_W),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_invalid_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_invalid_clear),
+      .step (tick && !sample_valid),
+      .count(invalid_count)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (REG_W),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_missed_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_missed_clear),
+      .step (missed),
+      .count(missed_count)
+  );
 
 endmodule

@@ -337,25 +337,28 @@ module skd_dnl #(
       .cal_error       (cal_error)
   );
 
+  // HOST COUNTERS
+  wire [ DATA_W-1:0] drop_count;
+  wire [ DATA_W-1:0] done_count;
+  wire [ DATA_W-1:0] fail_count;
+
   // HOST REQUEST
-  reg [        1:0] host_state_reg;
-  reg [        1:0] host_state_next;
-  reg               req_early_reg;
-  reg               req_write_reg;
-  reg [ ADDR_W-1:0] req_addr_reg;
-  reg [ DATA_W-1:0] req_wdata_reg;
-  reg [  TRY_W-1:0] tries_reg;
-  reg [ CODE_W-1:0] table_code_reg;
-  reg [ERROR_W-1:0] error_reg;
-  reg [ DATA_W-1:0] drop_count_reg;
-  reg [ DATA_W-1:0] done_count_reg;
-  reg [ DATA_W-1:0] fail_count_reg;
-  reg               ack_reg;
-  reg               ack_next;
-  reg [ DATA_W-1:0] rdata_reg;
-  reg [ DATA_W-1:0] rdata_next;
-  reg               err_reg;
-  reg               err_next;
+  reg  [        1:0] host_state_reg;
+  reg  [        1:0] host_state_next;
+  reg                req_early_reg;
+  reg                req_write_reg;
+  reg  [ ADDR_W-1:0] req_addr_reg;
+  reg  [ DATA_W-1:0] req_wdata_reg;
+  reg  [  TRY_W-1:0] tries_reg;
+  reg  [ CODE_W-1:0] table_code_reg;
+  reg  [ERROR_W-1:0] error_reg;
+  reg                ack_reg;
+  reg                ack_next;
+  reg  [ DATA_W-1:0] rdata_reg;
+  reg  [ DATA_W-1:0] rdata_next;
+  reg                err_reg;
+  reg                err_next;
+
 
   always @(posedge clk) begin
     if (s_reg_req & (host_state_reg == H_IDLE)) begin
@@ -507,11 +510,11 @@ module skd_dnl #(
       end else if (~req_write_reg & at_count) begin
         rdata_next[COUNT_W-1:0] = count_value;
       end else if (at_drop) begin
-        rdata_next = drop_count_reg;
+        rdata_next = drop_count;
       end else if (at_done) begin
-        rdata_next = done_count_reg;
+        rdata_next = done_count;
       end else if (at_fail) begin
-        rdata_next = fail_count_reg;
+        rdata_next = fail_count;
       end else begin
         err_next = 1'b1;
       end
@@ -540,12 +543,38 @@ module skd_dnl #(
   end
 
   // COUNTERS
-  wire drop_full = &drop_count_reg;
-  wire done_full = &done_count_reg;
-  wire fail_full = &fail_count_reg;
-  wire [DATA_W-1:0] drop_step = {{(DATA_W - 1) {1'b0}}, hit_drop & ~drop_full};
-  wire [DATA_W-1:0] done_step = {{(DATA_W - 1) {1'b0}}, cal_done & ~done_full};
-  wire [DATA_W-1:0] fail_step = {{(DATA_W - 1) {1'b0}}, cal_error & ~fail_full};
+  skd_event_counter #(
+      .WIDTH     (DATA_W),
+      .CLEAR_RULE("COUNT_AFTER_CLEAR")
+  ) u_drop_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(write & at_drop),
+      .step (hit_drop),
+      .count(drop_count)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (DATA_W),
+      .CLEAR_RULE("COUNT_AFTER_CLEAR")
+  ) u_done_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(write & at_done),
+      .step (cal_done),
+      .count(done_count)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (DATA_W),
+      .CLEAR_RULE("COUNT_AFTER_CLEAR")
+  ) u_fail_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(write & at_fail),
+      .step (cal_error),
+      .count(fail_count)
+  );
 
   // HOST REGISTERS
   always @(posedge clk) begin
@@ -558,9 +587,6 @@ module skd_dnl #(
       table_channel_reg <= {CH_ADDR_W{1'b0}};
       table_code_reg    <= {CODE_W{1'b0}};
       error_reg         <= {ERROR_W{1'b0}};
-      drop_count_reg    <= {DATA_W{1'b0}};
-      done_count_reg    <= {DATA_W{1'b0}};
-      fail_count_reg    <= {DATA_W{1'b0}};
       ack_reg           <= 1'b0;
       rdata_reg         <= {DATA_W{1'b0}};
       err_reg           <= 1'b0;
@@ -596,14 +622,6 @@ module skd_dnl #(
 
       // Error status
       error_reg <= (error_reg & ~error_clear) | error_set;
-
-      // Counters
-      drop_count_reg <= (write & at_drop) ? {{(DATA_W - 1) {1'b0}}, hit_drop} :
-          drop_count_reg + drop_step;
-      done_count_reg <= (write & at_done) ? {{(DATA_W - 1) {1'b0}}, cal_done} :
-          done_count_reg + done_step;
-      fail_count_reg <= (write & at_fail) ? {{(DATA_W - 1) {1'b0}}, cal_error} :
-          fail_count_reg + fail_step;
     end
     if (table_begin) begin
       host_bank_reg  <= req_write_reg ^ channel_bit(bank, table_channel_reg);

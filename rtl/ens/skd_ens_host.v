@@ -153,7 +153,7 @@ module skd_ens_host #(
     for (j = 0; j < N_MEMBERS; j = j + 1) begin : g_member
       reg  [ REG_W-1:0] default_host_reg;
       reg  [ REG_W-1:0] default_reg;
-      reg  [ REG_W-1:0] drop_count_reg;
+      wire [ REG_W-1:0] drop_count;
       reg  [ REG_W-1:0] member_word;
       wire [DATA_W-1:0] frequency = frequencies[DATA_W*j+:DATA_W];
       wire [DATA_W-1:0] variance = variances[DATA_W*j+:DATA_W];
@@ -162,7 +162,6 @@ module skd_ens_host #(
         if (rst) begin
           default_host_reg <= DEFAULT_RESET;
           default_reg      <= DEFAULT_RESET;
-          drop_count_reg   <= {REG_W{1'b0}};
         end else begin
           if (host_write && in_default && table_field == j) begin
             default_host_reg <= wdata_reg;
@@ -170,13 +169,19 @@ module skd_ens_host #(
           if (epoch_tick) begin
             default_reg <= default_host_reg;
           end
-          if (host_write && in_drops && table_field == j) begin
-            drop_count_reg <= {REG_W{1'b0}};
-          end else if (new_drop[j] && !(&drop_count_reg)) begin
-            drop_count_reg <= drop_count_reg + 1'b1;
-          end
         end
       end
+
+      skd_event_counter #(
+          .WIDTH     (REG_W),
+          .CLEAR_RULE("CLEAR_WINS")
+      ) u_drop_count (
+          .clk  (clk),
+          .rst  (rst),
+          .clear(host_write && in_drops && table_field == j),
+          .step (new_drop[j]),
+          .count(drop_count)
+      );
 
       always @(*) begin
         member_word = {REG_W{1'b0}};
@@ -194,7 +199,7 @@ module skd_ens_host #(
 
       assign default_host[REG_W*j+:REG_W] = default_host_reg;
       assign default_avar[REG_W*j+:REG_W] = default_reg;
-      assign drop_counts[REG_W*j+:REG_W]  = drop_count_reg;
+      assign drop_counts[REG_W*j+:REG_W]  = drop_count;
       assign member_regs[REG_W*j+:REG_W]  = member_word;
       assign dropped[j]                   = |drops[DROP_W*j+:DROP_W];
       assign unavailable[j]               = flags[FLAG_W*j+2];
@@ -202,25 +207,32 @@ module skd_ens_host #(
   endgenerate
 
   // WEIGHT ERRORS
-  reg [REG_W-1:0] weight_errors_reg;
-  reg             weight_error_reg;
+  wire [REG_W-1:0] weight_errors;
+  reg              weight_error_reg;
+  wire             weight_errors_clear = host_write && addr_reg == R_WEIGHT_ERRORS;
 
   always @(posedge clk) begin
     if (rst) begin
-      weight_errors_reg <= {REG_W{1'b0}};
-      weight_error_reg  <= 1'b0;
+      weight_error_reg <= 1'b0;
     end else begin
-      if (host_write && addr_reg == R_WEIGHT_ERRORS) begin
-        weight_errors_reg <= {REG_W{1'b0}};
-        weight_error_reg  <= 1'b0;
+      if (weight_errors_clear) begin
+        weight_error_reg <= 1'b0;
       end else if (check_done && check_error) begin
         weight_error_reg <= 1'b1;
-        if (!(&weight_errors_reg)) begin
-          weight_errors_reg <= weight_errors_reg + 1'b1;
-        end
       end
     end
   end
+
+  skd_event_counter #(
+      .WIDTH     (REG_W),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_weight_errors (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(weight_errors_clear),
+      .step (check_done && check_error),
+      .count(weight_errors)
+  );
 
   // READ MUX
   // Member fields are picked by compare, because the offset can name a
@@ -278,7 +290,7 @@ module skd_ens_host #(
       end
       R_STATUS: read_word = {status[7:0], 7'd0, weight_error_reg, unavailable_byte, dropped_byte};
       R_WEIGHT_ERRORS: begin
-        read_word = weight_errors_reg;
+        read_word = weight_errors;
         writable  = 1'b1;
       end
       R_CHECK_SUM: read_word = check_sum;

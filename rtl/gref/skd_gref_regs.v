@@ -259,20 +259,25 @@ module skd_gref_regs (
     early_event
   };
 
-  reg [31:0] counter_reg[0:NUM_COUNTERS-1];
-  integer i;
+  wire [31:0] counter[0:NUM_COUNTERS-1];
 
-  always @(posedge clk) begin
-    for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
-      if (rst) begin
-        counter_reg[i] <= 32'd0;
-      end else if (host_write && host_addr == REG_COUNTER_BASE + 10'd4 * i[9:0]) begin
-        counter_reg[i] <= {31'd0, events[i]};
-      end else if (events[i] && counter_reg[i] != 32'hFFFF_FFFF) begin
-        counter_reg[i] <= counter_reg[i] + 32'd1;
-      end
+  genvar i;
+  generate
+    for (i = 0; i < NUM_COUNTERS; i = i + 1) begin : g_counter
+      localparam [9:0] COUNTER_ADDR = REG_COUNTER_BASE + 10'd4 * i;
+
+      skd_event_counter #(
+          .WIDTH     (32),
+          .CLEAR_RULE("COUNT_AFTER_CLEAR")
+      ) u_counter (
+          .clk  (clk),
+          .rst  (rst),
+          .clear(host_write && host_addr == COUNTER_ADDR),
+          .step (events[i]),
+          .count(counter[i])
+      );
     end
-  end
+  endgenerate
 
   // PREDICTED PHASE
   wire ls_write = active & s_ls_wr;
@@ -309,7 +314,7 @@ module skd_gref_regs (
       s_reg_rdata <= 32'd0;
       if (read_pending_reg) begin
         if (counter_addr) begin
-          s_reg_rdata <= counter_reg[counter_index];
+          s_reg_rdata <= counter[counter_index];
         end else begin
           case (read_addr_reg)
             REG_CTRL: s_reg_rdata <= {31'd0, force_acquire};
@@ -361,7 +366,7 @@ module skd_gref_regs (
       s_ls_rdata <= 64'd0;
       if (ls_read_reg) begin
         if (ls_addr_reg >= LS_COUNTER_BASE && ls_addr_reg < LS_COUNTER_BASE + NUM_COUNTERS) begin
-          s_ls_rdata <= {32'd0, counter_reg[ls_counter_index]};
+          s_ls_rdata <= {32'd0, counter[ls_counter_index]};
         end else begin
           case (ls_addr_reg)
             LS_STATUS:     s_ls_rdata <= result_status;

@@ -57,7 +57,6 @@ module skd_lbk_regs #(
   localparam DATA_W = `SKD_REG_DATA_W;
   localparam LAT_W = `SKD_LAT_W;
   localparam [19:0] GATE_HALF_MAX = 20'd273066;  // total gate of four coarse periods
-  localparam [DATA_W-1:0] COUNT_MAX = {DATA_W{1'b1}};
 
   // REGISTER MAP (bits 9:7 pick the block, bits 6:2 the register or channel)
   localparam [2:0] BLOCK_GLOBAL = 3'd0;
@@ -229,45 +228,58 @@ module skd_lbk_regs #(
 
   // COUNTERS
   // A clearing write wins over an event in the same cycle.
-  reg  [DATA_W-1:0] samples_reg;
-  reg  [DATA_W-1:0] collisions_reg;
-  reg  [DATA_W-1:0] missing_reg;
-  reg  [DATA_W-1:0] skipped_reg;
-  wire [  DATA_W:0] skipped_sum;
+  wire [DATA_W-1:0] samples;
+  wire [DATA_W-1:0] collisions;
+  wire [DATA_W-1:0] missing;
+  wire [DATA_W-1:0] skipped;
 
-  assign skipped_sum = {1'b0, skipped_reg} + {{(DATA_W - 5) {1'b0}}, count_skip};
+  skd_event_counter #(
+      .WIDTH     (DATA_W),
+      .STEP_W    (1),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_samples (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(global_write && index == REG_SAMPLES),
+      .step (count_sample),
+      .count(samples)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      samples_reg    <= {DATA_W{1'b0}};
-      collisions_reg <= {DATA_W{1'b0}};
-      missing_reg    <= {DATA_W{1'b0}};
-      skipped_reg    <= {DATA_W{1'b0}};
-    end else begin
-      if (global_write && index == REG_SAMPLES) begin
-        samples_reg <= {DATA_W{1'b0}};
-      end else if (count_sample && samples_reg != COUNT_MAX) begin
-        samples_reg <= samples_reg + 1'b1;
-      end
-      if (global_write && index == REG_COLLISIONS) begin
-        collisions_reg <= {DATA_W{1'b0}};
-      end else if (count_collide && collisions_reg != COUNT_MAX) begin
-        collisions_reg <= collisions_reg + 1'b1;
-      end
-      if (global_write && index == REG_MISSING) begin
-        missing_reg <= {DATA_W{1'b0}};
-      end else if (count_missing && missing_reg != COUNT_MAX) begin
-        missing_reg <= missing_reg + 1'b1;
-      end
-      if (global_write && index == REG_SKIPPED) begin
-        skipped_reg <= {DATA_W{1'b0}};
-      end else if (skipped_sum[DATA_W]) begin
-        skipped_reg <= COUNT_MAX;
-      end else begin
-        skipped_reg <= skipped_sum[DATA_W-1:0];
-      end
-    end
-  end
+  skd_event_counter #(
+      .WIDTH     (DATA_W),
+      .STEP_W    (1),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_collisions (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(global_write && index == REG_COLLISIONS),
+      .step (count_collide),
+      .count(collisions)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (DATA_W),
+      .STEP_W    (1),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_missing (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(global_write && index == REG_MISSING),
+      .step (count_missing),
+      .count(missing)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (DATA_W),
+      .STEP_W    (6),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_skipped (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(global_write && index == REG_SKIPPED),
+      .step (count_skip),
+      .count(skipped)
+  );
 
   // READ DATA
   reg     [DATA_W-1:0] global_data;
@@ -284,10 +296,10 @@ module skd_lbk_regs #(
       REG_GUARD:      global_data = {16'd0, guard_shadow_reg};
       REG_STATUS:     global_data = {19'd0, open_channel, 6'd0, open, gate_active};
       REG_LAT_MAX:    global_data = {{(DATA_W - LAT_W) {1'b0}}, lat_max};
-      REG_SAMPLES:    global_data = samples_reg;
-      REG_COLLISIONS: global_data = collisions_reg;
-      REG_MISSING:    global_data = missing_reg;
-      REG_SKIPPED:    global_data = skipped_reg;
+      REG_SAMPLES:    global_data = samples;
+      REG_COLLISIONS: global_data = collisions;
+      REG_MISSING:    global_data = missing;
+      REG_SKIPPED:    global_data = skipped;
       default:        global_data = {DATA_W{1'b0}};
     endcase
     channel_data = {DATA_W{1'b0}};

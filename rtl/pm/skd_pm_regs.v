@@ -167,20 +167,25 @@ module skd_pm_regs (
   wire host_write = host_req & s_reg_write;
   wire [9:0] host_addr = {s_reg_word, 2'b00};
   wire [NUM_COUNTERS-1:0] events = {b_old_event_reg, ag_fault_reg, ab_step_event_reg};
-  reg [31:0] counter_reg[0:NUM_COUNTERS-1];
-  integer c;
+  wire [31:0] counter[0:NUM_COUNTERS-1];
 
-  always @(posedge clk) begin
-    for (c = 0; c < NUM_COUNTERS; c = c + 1) begin
-      if (rst) begin
-        counter_reg[c] <= 32'd0;
-      end else if (host_write && host_addr == REG_COUNTER_BASE + 10'd4 * c[9:0]) begin
-        counter_reg[c] <= {31'd0, events[c]};
-      end else if (events[c] && counter_reg[c] != 32'hFFFF_FFFF) begin
-        counter_reg[c] <= counter_reg[c] + 32'd1;
-      end
+  genvar c;
+  generate
+    for (c = 0; c < NUM_COUNTERS; c = c + 1) begin : g_counter
+      localparam [9:0] COUNTER_ADDR = REG_COUNTER_BASE + 10'd4 * c;
+
+      skd_event_counter #(
+          .WIDTH     (32),
+          .CLEAR_RULE("COUNT_AFTER_CLEAR")
+      ) u_counter (
+          .clk  (clk),
+          .rst  (rst),
+          .clear(host_write && host_addr == COUNTER_ADDR),
+          .step (events[c]),
+          .count(counter[c])
+      );
     end
-  end
+  endgenerate
 
   // HOST READ
   reg       read_pending_reg;
@@ -204,9 +209,9 @@ module skd_pm_regs (
       if (read_pending_reg) begin
         case (read_addr_reg)
           REG_STATUS:               s_reg_rdata <= {16'd0, pub_count_reg, 2'd0, pub_flags_reg};
-          REG_COUNTER_BASE:         s_reg_rdata <= counter_reg[0];
-          REG_COUNTER_BASE + 10'd4: s_reg_rdata <= counter_reg[1];
-          REG_COUNTER_BASE + 10'd8: s_reg_rdata <= counter_reg[2];
+          REG_COUNTER_BASE:         s_reg_rdata <= counter[0];
+          REG_COUNTER_BASE + 10'd4: s_reg_rdata <= counter[1];
+          REG_COUNTER_BASE + 10'd8: s_reg_rdata <= counter[2];
           REG_X_AG_LOW:             s_reg_rdata <= pub_ag_reg[31:0];
           REG_X_AG_HIGH:            s_reg_rdata <= pub_ag_reg[63:32];
           REG_X_AB_LOW:             s_reg_rdata <= pub_ab_reg[31:0];
@@ -241,9 +246,9 @@ module skd_pm_regs (
           LS_X_AB:                 s_ls_rdata <= pub_ab_reg;
           LS_X_BG:                 s_ls_rdata <= pub_bg_reg;
           LS_E_T:                  s_ls_rdata <= pub_et_reg;
-          LS_COUNTER_BASE:         s_ls_rdata <= {32'd0, counter_reg[0]};
-          LS_COUNTER_BASE + 12'd1: s_ls_rdata <= {32'd0, counter_reg[1]};
-          LS_COUNTER_BASE + 12'd2: s_ls_rdata <= {32'd0, counter_reg[2]};
+          LS_COUNTER_BASE:         s_ls_rdata <= {32'd0, counter[0]};
+          LS_COUNTER_BASE + 12'd1: s_ls_rdata <= {32'd0, counter[1]};
+          LS_COUNTER_BASE + 12'd2: s_ls_rdata <= {32'd0, counter[2]};
           default:                 s_ls_rdata <= 64'd0;
         endcase
       end

@@ -223,10 +223,10 @@ module skd_srv (
   reg ready_reg;
   reg holdover_reg;
   reg held_reg;
-  reg [COUNT_W-1:0] dac_limit_count_reg;
-  reg [COUNT_W-1:0] dac_update_count_reg;
-  reg [COUNT_W-1:0] step_count_reg;
-  reg [COUNT_W-1:0] slew_request_count_reg;
+  wire [COUNT_W-1:0] dac_limit_count;
+  wire [COUNT_W-1:0] dac_update_count;
+  wire [COUNT_W-1:0] step_count;
+  wire [COUNT_W-1:0] slew_request_count;
   wire spi_busy;
 
   // The code written by the program is signed and is clamped here, so a
@@ -389,50 +389,63 @@ module skd_srv (
 
   assign s_ls_rdata = ls_rdata_reg;
 
-  // HOST STATUS AND COUNTERS
+  // HOST STATUS
   always @(posedge clk) begin
     if (rst) begin
-      dac_limit_seen_reg     <= 1'b0;
-      dac_limit_count_reg    <= {COUNT_W{1'b0}};
-      dac_update_count_reg   <= {COUNT_W{1'b0}};
-      step_count_reg         <= {COUNT_W{1'b0}};
-      slew_request_count_reg <= {COUNT_W{1'b0}};
+      dac_limit_seen_reg <= 1'b0;
     end else begin
       if (dac_limit_reg) begin
         dac_limit_seen_reg <= 1'b1;
       end else if (host_write && (s_reg_addr == REG_STATUS) && s_reg_wdata[STATUS_DAC_LIMIT]) begin
         dac_limit_seen_reg <= 1'b0;
       end
-      if (dac_limit_reg) begin
-        if (dac_limit_count_reg != {COUNT_W{1'b1}}) begin
-          dac_limit_count_reg <= dac_limit_count_reg + 1'b1;
-        end
-      end else if (host_write && (s_reg_addr == REG_DAC_LIMIT_COUNT)) begin
-        dac_limit_count_reg <= {COUNT_W{1'b0}};
-      end
-      if (spi_start) begin
-        if (dac_update_count_reg != {COUNT_W{1'b1}}) begin
-          dac_update_count_reg <= dac_update_count_reg + 1'b1;
-        end
-      end else if (host_write && (s_reg_addr == REG_DAC_UPDATE_COUNT)) begin
-        dac_update_count_reg <= {COUNT_W{1'b0}};
-      end
-      if (step_valid_reg) begin
-        if (step_count_reg != {COUNT_W{1'b1}}) begin
-          step_count_reg <= step_count_reg + 1'b1;
-        end
-      end else if (host_write && (s_reg_addr == REG_STEP_COUNT)) begin
-        step_count_reg <= {COUNT_W{1'b0}};
-      end
-      if (slew_valid_reg) begin
-        if (slew_request_count_reg != {COUNT_W{1'b1}}) begin
-          slew_request_count_reg <= slew_request_count_reg + 1'b1;
-        end
-      end else if (host_write && (s_reg_addr == REG_SLEW_COUNT)) begin
-        slew_request_count_reg <= {COUNT_W{1'b0}};
-      end
     end
   end
+
+  // HOST COUNTERS
+  skd_event_counter #(
+      .WIDTH     (COUNT_W),
+      .CLEAR_RULE("EVENT_WINS")
+  ) u_dac_limit_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_write && (s_reg_addr == REG_DAC_LIMIT_COUNT)),
+      .step (dac_limit_reg),
+      .count(dac_limit_count)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (COUNT_W),
+      .CLEAR_RULE("EVENT_WINS")
+  ) u_dac_update_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_write && (s_reg_addr == REG_DAC_UPDATE_COUNT)),
+      .step (spi_start),
+      .count(dac_update_count)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (COUNT_W),
+      .CLEAR_RULE("EVENT_WINS")
+  ) u_step_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_write && (s_reg_addr == REG_STEP_COUNT)),
+      .step (step_valid_reg),
+      .count(step_count)
+  );
+
+  skd_event_counter #(
+      .WIDTH     (COUNT_W),
+      .CLEAR_RULE("EVENT_WINS")
+  ) u_slew_request_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(host_write && (s_reg_addr == REG_SLEW_COUNT)),
+      .step (slew_valid_reg),
+      .count(slew_request_count)
+  );
 
   // HOST READ
   reg [REG_W-1:0] host_value;
@@ -462,10 +475,10 @@ module skd_srv (
       end
       REG_DAC_CODE:         host_value = {12'd0, code_reg};
       REG_RATE:             host_value = rate_reg;
-      REG_DAC_LIMIT_COUNT:  host_value = dac_limit_count_reg;
-      REG_DAC_UPDATE_COUNT: host_value = dac_update_count_reg;
-      REG_STEP_COUNT:       host_value = step_count_reg;
-      REG_SLEW_COUNT:       host_value = slew_request_count_reg;
+      REG_DAC_LIMIT_COUNT:  host_value = dac_limit_count;
+      REG_DAC_UPDATE_COUNT: host_value = dac_update_count;
+      REG_STEP_COUNT:       host_value = step_count;
+      REG_SLEW_COUNT:       host_value = slew_request_count;
       default:              host_unmapped = 1'b1;
     endcase
   end

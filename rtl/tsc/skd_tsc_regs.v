@@ -164,36 +164,47 @@ module skd_tsc_regs #(
     count_hit,
     count_stream
   };
-  reg [COUNT_W-1:0] count_reg[0:N_COUNT-1];
-  integer index;
+  wire [COUNT_W-1:0] count_value[0:N_COUNT-1];
 
-  always @(posedge clk) begin
-    for (index = 0; index < N_COUNT; index = index + 1) begin
-      if (rst) begin
-        count_reg[index] <= {COUNT_W{1'b0}};
-      end else if (write && hit_count && count_index == index[ADDR_W-3:0]) begin
-        count_reg[index] <= {COUNT_W{1'b0}};
-      end else if (count_event[index] && ~&count_reg[index]) begin
-        count_reg[index] <= count_reg[index] + 1'b1;
-      end
+  genvar count_number;
+  generate
+    for (count_number = 0; count_number < N_COUNT; count_number = count_number + 1) begin : g_count
+      localparam [ADDR_W-3:0] COUNT_WORD = count_number;
+
+      skd_event_counter #(
+          .WIDTH     (COUNT_W),
+          .CLEAR_RULE("CLEAR_WINS")
+      ) u_count (
+          .clk  (clk),
+          .rst  (rst),
+          .clear(write && hit_count && count_index == COUNT_WORD),
+          .step (count_event[count_number]),
+          .count(count_value[count_number])
+      );
     end
-  end
+  endgenerate
 
   // CAPTURE DROP COUNTERS
-  reg [DROP_W-1:0] drop_reg         [0:N_CH-1];
-  reg              capture_drop_reg;
+  wire [DROP_W-1:0] drop_value       [0:N_CH-1];
+  reg               capture_drop_reg;
 
-  always @(posedge clk) begin
-    for (index = 0; index < N_CH; index = index + 1) begin
-      if (rst) begin
-        drop_reg[index] <= {DROP_W{1'b0}};
-      end else if (write && hit_drop && drop_index == index[ADDR_W-3:0]) begin
-        drop_reg[index] <= {DROP_W{1'b0}};
-      end else if (drop[index] && ~&drop_reg[index]) begin
-        drop_reg[index] <= drop_reg[index] + 1'b1;
-      end
+  genvar drop_number;
+  generate
+    for (drop_number = 0; drop_number < N_CH; drop_number = drop_number + 1) begin : g_drop
+      localparam [ADDR_W-3:0] DROP_WORD = drop_number;
+
+      skd_event_counter #(
+          .WIDTH     (DROP_W),
+          .CLEAR_RULE("CLEAR_WINS")
+      ) u_drop (
+          .clk  (clk),
+          .rst  (rst),
+          .clear(write && hit_drop && drop_index == DROP_WORD),
+          .step (drop[drop_number]),
+          .count(drop_value[drop_number])
+      );
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
@@ -228,11 +239,11 @@ module skd_tsc_regs #(
       read_data[19:16] = CONFIG_CODE_DEPTH;
       read_error       = s_reg_write;
     end else if (hit_count) begin
-      read_data = count_reg[count_index[$clog2(N_COUNT)-1:0]];
+      read_data = count_value[count_index[$clog2(N_COUNT)-1:0]];
     end else if (hit_drop) begin
       for (read_index = 0; read_index < N_CH; read_index = read_index + 1) begin
         if (drop_index == read_index[ADDR_W-3:0]) begin
-          read_data[DROP_W-1:0] = drop_reg[read_index];
+          read_data[DROP_W-1:0] = drop_value[read_index];
         end
       end
     end else begin

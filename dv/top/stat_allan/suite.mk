@@ -26,3 +26,7 @@ endif
 # The random-walk case has one estimate (level 1, BG) just outside its 95%
 # interval at this seed, in the model as in the design.
 KNOWN_FAIL := test_theory_random_walk_fm
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

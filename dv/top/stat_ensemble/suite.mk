@@ -15,3 +15,7 @@ PARAMS   := N_TAU=11
 TIMEOUT  := 2400
 
 export STAT_N_TAU := 11
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

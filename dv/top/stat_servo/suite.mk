@@ -19,3 +19,7 @@ $(MODE)-run: $(SERVO_ROM)
 $(SERVO_ROM): ucode/main.s ucode/lib.s ucode/srv.s ucode/skd_asm.py
 	@mkdir -p $(dir $@)
 	@$(PYTHON) ucode/skd_asm.py ucode/main.s ucode/lib.s ucode/srv.s -o $@ > /dev/null
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

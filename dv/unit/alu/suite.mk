@@ -15,3 +15,7 @@ $(MODE)-run: $(ALU_TEST_ROM)
 $(ALU_TEST_ROM): dv/unit/alu/alu_programs.py ucode/skd_asm.py ucode/lib.s
 	@mkdir -p $(dir $@)
 	@$(PYTHON) dv/unit/alu/alu_programs.py -o $@
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

@@ -71,3 +71,7 @@ $(FULL_ROM): ucode/main.s ucode/lib.s ucode/srv.s ucode/avar.s ucode/ens.s ucode
 	@$(PYTHON) ucode/skd_asm.py ucode/main.s ucode/lib.s ucode/srv.s ucode/avar.s \
 	    ucode/ens.s -o $@ > /dev/null
 endif
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

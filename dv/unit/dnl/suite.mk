@@ -6,3 +6,7 @@ CHECKERS := dv/checkers/skd_dnl_checker.sv dv/checkers/skd_dnl_bind.sv \
             dv/checkers/skd_fifo_checker.sv dv/checkers/skd_ram_1rw_checker.sv \
             dv/checkers/skd_ram_1r1w_checker.sv dv/checkers/skd_common_bind.sv
 PARAMS   := N_IN=4
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

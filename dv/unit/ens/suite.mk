@@ -48,3 +48,7 @@ ifeq ($(VARIANT),long)
 export ENS_EPOCHS := 2000
 TIMEOUT := 36000
 endif
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

@@ -6,3 +6,7 @@ SOURCES  := rtl/common/skd_fifo.v rtl/gref/skd_gref_add.v rtl/gref/skd_gref_time
             rtl/gref/skd_gref.v
 CHECKERS := dv/checkers/skd_fifo_checker.sv dv/checkers/skd_common_bind.sv \
             dv/checkers/skd_gref_checker.sv dv/checkers/skd_gref_bind.sv
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

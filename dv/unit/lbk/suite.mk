@@ -10,3 +10,7 @@ endif
 ifeq ($(VARIANT),small)
 PARAMS := N_IN=4
 endif
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

@@ -18,3 +18,7 @@ endif
 ifeq ($(VARIANT),large)
 PARAMS := N_TAU=17
 endif
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

@@ -21,3 +21,7 @@ PARAMS      := N_IN=4
 DEFINES     := SKD_TSC_CONTRACT_ERRORS
 TEST_MODULE := test_tsc_errors
 endif
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv
