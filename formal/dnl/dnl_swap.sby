@@ -10,6 +10,7 @@ prep -top skd_dnl_swap_formal
 
 [files]
 ../../rtl/include/skd_defines.vh
+../../rtl/include/skd_ram_macros.vh
 ../../rtl/common/skd_ram_1rw.v
 ../../rtl/dnl/skd_dnl_fine.v
 ../../rtl/dnl/skd_dnl_table.v

@@ -16,51 +16,9 @@ module skd_ram_1r1w #(
 );
 
     // MACRO SELECTION
-    // Arrays over 4,096 bits are built from PDK register files when
-    // SKD_RAM_MACROS is defined, chosen by the same footprint rule as in
-    // skd_ram_1rw (2 um halo, 400 um^2 a macro, units of 0.1 um).
-    localparam MACRO_KINDS = 3;
-
-    function integer macro_depth(input integer kind);
-        case (kind)
-            0:       macro_depth = 128;  // fakeregfile_128x64
-            1:       macro_depth = 64;  // fakeregfile_64x64
-            default: macro_depth = 32;  // fakeregfile_32x46
-        endcase
-    endfunction
-
-    function integer macro_width(input integer kind);
-        case (kind)
-            0:       macro_width = 64;
-            1:       macro_width = 64;
-            default: macro_width = 46;
-        endcase
-    endfunction
-
-    function integer macro_area(input integer kind);
-        case (kind)
-            0:       macro_area = (84 + 40) * (336 + 40);
-            1:       macro_area = (84 + 40) * (280 + 40);
-            default: macro_area = (61 + 40) * (168 + 40);
-        endcase
-    endfunction
-
-    function integer macro_cost(input integer kind);
-        macro_cost = ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-            ((WIDTH + macro_width(kind) - 1) / macro_width(kind)) * (macro_area(kind) + 40000);
-    endfunction
-
-    function integer best_macro(input integer unused);
-        integer kind;
-        begin
-            best_macro = 0;
-            for (kind = 1; kind < MACRO_KINDS; kind = kind + 1) begin
-                if (macro_cost(kind) < macro_cost(best_macro)) begin
-                    best_macro = kind;
-                end
-            end
-        end
-    endfunction
+    // Arrays over 4,096 bits are built from PDK macros when SKD_RAM_MACROS is
+    // defined, picked by the footprint rule of the shared macro table.
+`include "skd_ram_macros.vh"
 
 `ifdef SKD_RAM_MACROS
     localparam USE_MACROS = (DEPTH * WIDTH > 4096);
@@ -89,7 +47,7 @@ module skd_ram_1r1w #(
 
         end else begin : g_macros
 
-            localparam KIND = best_macro(0);
+            localparam KIND = best_macro(MACRO_FAKEREGFILE_128X64, MACRO_FAKEREGFILE_32X46);
             localparam MACRO_D = macro_depth(KIND);
             localparam MACRO_W = macro_width(KIND);
             localparam MACRO_AW = $clog2(MACRO_D);
@@ -137,7 +95,7 @@ module skd_ram_1r1w #(
                     wire [MACRO_W-1:0] tile_wdata = wr_data_wide[c*MACRO_W+:MACRO_W];
                     wire [MACRO_W-1:0] tile_out;
                     assign tile_rdata[r*ROW_BITS+c*MACRO_W+:MACRO_W] = tile_out;
-                    if (KIND == 0) begin : g_128x64
+                    if (KIND == MACRO_FAKEREGFILE_128X64) begin : g_128x64
                         fakeregfile_128x64 u_macro (
                             .wclk(clk),
                             .wen_in(row_wen),
@@ -149,7 +107,7 @@ module skd_ram_1r1w #(
                             .raddr_in(rd_tile_addr),
                             .rdata_out(tile_out)
                         );
-                    end else if (KIND == 1) begin : g_64x64
+                    end else if (KIND == MACRO_FAKEREGFILE_64X64) begin : g_64x64
                         fakeregfile_64x64 u_macro (
                             .wclk(clk),
                             .wen_in(row_wen),

@@ -14,54 +14,8 @@ module skd_ram_1rw #(
 
     // MACRO SELECTION
     // Arrays over 4,096 bits are built from PDK macros when SKD_RAM_MACROS is
-    // defined. The macro is the one with the smallest footprint over all
-    // tiles, counting a 2 um halo on each side and a fixed 400 um^2 a macro
-    // for the routing around it. Dimensions are in units of 0.1 um.
-    localparam MACRO_KINDS = 4;
-
-    function integer macro_depth(input integer kind);
-        case (kind)
-            0:       macro_depth = 2048;  // fakeram7_2048x39
-            1:       macro_depth = 256;  // fakeram_256x64
-            2:       macro_depth = 256;  // fakeram7_256x32
-            default: macro_depth = 64;  // fakeram7_64x21
-        endcase
-    endfunction
-
-    function integer macro_width(input integer kind);
-        case (kind)
-            0:       macro_width = 39;
-            1:       macro_width = 64;
-            2:       macro_width = 32;
-            default: macro_width = 21;
-        endcase
-    endfunction
-
-    function integer macro_area(input integer kind);
-        case (kind)
-            0:       macro_area = (203 + 40) * (1666 + 40);
-            1:       macro_area = (167 + 40) * (420 + 40);
-            2:       macro_area = (84 + 40) * (420 + 40);
-            default: macro_area = (55 + 40) * (112 + 40);
-        endcase
-    endfunction
-
-    function integer macro_cost(input integer kind);
-        macro_cost = ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-            ((WIDTH + macro_width(kind) - 1) / macro_width(kind)) * (macro_area(kind) + 40000);
-    endfunction
-
-    function integer best_macro(input integer unused);
-        integer kind;
-        begin
-            best_macro = 0;
-            for (kind = 1; kind < MACRO_KINDS; kind = kind + 1) begin
-                if (macro_cost(kind) < macro_cost(best_macro)) begin
-                    best_macro = kind;
-                end
-            end
-        end
-    endfunction
+    // defined, picked by the footprint rule of the shared macro table.
+`include "skd_ram_macros.vh"
 
 `ifdef SKD_RAM_MACROS
     localparam USE_MACROS = (DEPTH * WIDTH > 4096);
@@ -91,7 +45,7 @@ module skd_ram_1rw #(
 
         end else begin : g_macros
 
-            localparam KIND = best_macro(0);
+            localparam KIND = best_macro(MACRO_FAKERAM7_2048X39, MACRO_FAKERAM7_64X21);
             localparam MACRO_D = macro_depth(KIND);
             localparam MACRO_W = macro_width(KIND);
             localparam MACRO_AW = $clog2(MACRO_D);
@@ -133,7 +87,7 @@ module skd_ram_1rw #(
                     wire [MACRO_W-1:0] tile_wdata = wdata_wide[c*MACRO_W+:MACRO_W];
                     wire [MACRO_W-1:0] tile_out;
                     assign tile_rdata[r*ROW_BITS+c*MACRO_W+:MACRO_W] = tile_out;
-                    if (KIND == 0) begin : g_2048x39
+                    if (KIND == MACRO_FAKERAM7_2048X39) begin : g_2048x39
                         fakeram7_2048x39 u_macro (
                             .clk(clk),
                             .ce_in(row_en),
@@ -142,7 +96,7 @@ module skd_ram_1rw #(
                             .wd_in(tile_wdata),
                             .rd_out(tile_out)
                         );
-                    end else if (KIND == 1) begin : g_256x64
+                    end else if (KIND == MACRO_FAKERAM_256X64) begin : g_256x64
                         fakeram_256x64 u_macro (
                             .clk(clk),
                             .ce_in(row_en),
@@ -151,7 +105,7 @@ module skd_ram_1rw #(
                             .wd_in(tile_wdata),
                             .rd_out(tile_out)
                         );
-                    end else if (KIND == 2) begin : g_256x32
+                    end else if (KIND == MACRO_FAKERAM7_256X32) begin : g_256x32
                         fakeram7_256x32 u_macro (
                             .clk(clk),
                             .ce_in(row_en),
