@@ -20,18 +20,24 @@ module skd_event_counter #(
 
   reg  [WIDTH-1:0] count_reg;
   reg  [WIDTH-1:0] count_next;
-  wire [WIDTH-1:0] base;
+  wire [  WIDTH:0] addend;
   wire [  WIDTH:0] sum;
-  wire             clear_taken;
+  wire             event_seen;
 
-  // A clear under COUNT_AFTER_CLEAR restarts the sum from zero.
-  assign base = (clear && COUNT_AFTER_CLEAR) ? {WIDTH{1'b0}} : count_reg;
-  assign sum = {1'b0, base} + {{(WIDTH + 1 - STEP_W) {1'b0}}, step};
-  assign clear_taken = clear && !COUNT_AFTER_CLEAR && !(EVENT_WINS && (step != {STEP_W{1'b0}}));
+  // A one-bit step adds a constant one, so the event only selects the sum
+  // and stays off the carry chain, where a late event would miss timing.
+  assign addend = (STEP_W == 1) ? {{WIDTH{1'b0}}, 1'b1} : {{(WIDTH + 1 - STEP_W) {1'b0}}, step};
+  assign sum = {1'b0, count_reg} + addend;
+  assign event_seen = (step != {STEP_W{1'b0}});
 
+  // The clear selects its value beside the adder, never through it.
   always @(*) begin
-    if (clear_taken) begin
+    if (clear && COUNT_AFTER_CLEAR) begin
+      count_next = {{(WIDTH - STEP_W) {1'b0}}, step};
+    end else if (clear && !(EVENT_WINS && event_seen)) begin
       count_next = {WIDTH{1'b0}};
+    end else if (!event_seen) begin
+      count_next = count_reg;
     end else if (sum[WIDTH]) begin
       count_next = {WIDTH{1'b1}};
     end else begin
