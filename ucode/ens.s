@@ -232,9 +232,15 @@ ens_variance_words:
         sub     r1, gb, r62
         mov     r2, vb
         call    ens_test
-        or      r3, r63, r1
         mov     r4, r1                  ; B is a candidate
-        nop     1
+        subs    r1, ga, gb
+        adds    r2, va, vb
+        call    ens_test                ; the pair test: g_A - g_B against V_A + V_B
+        and     r63, r63, r1
+        and     r4, r4, r1
+        nop     2
+        or      r3, r63, r4
+        nop     2
         beqz    r3, ens_update
         ori     status, status, 8
 

@@ -58,9 +58,9 @@ The steps run in this order.
    count is zero. A is always available.
 #. Weights, from the active set (below).
 #. Step test, only with both members active. With mu = sum_j w_j g_j / 2^30,
-   the prediction error of member j is e_j = g_j - mu, and member j is a
-   candidate when e_j^2 > k^2 V_j (k^2 = KSIGMA2 / 256). If there is a
-   candidate:
+   the prediction error of member j is e_j = g_j - mu (k^2 = KSIGMA2 / 256).
+   The pair has stepped when (g_A - g_B)^2 > k^2 (V_A + V_B), and then
+   member j is a candidate when e_j^2 > k^2 V_j. If there is a candidate:
 
    - While GNSS decides (x_AG and x_BG valid now, and both GNSS readings
      of the last epoch valid), the innovations are
@@ -86,6 +86,34 @@ The steps run in this order.
    x_jG,last becomes x_jG, marked valid or not.
 #. Outputs for the servo: x_EG = x_AG - x0, and f_A (after step 9) as a
    fractional frequency f_A / tau_0.
+
+Step thresholds
+---------------
+
+Every prediction error is a share of the same difference, e_A = w_B (g_A -
+g_B) / 2^30 and e_B = -w_A (g_A - g_B) / 2^30, and g_A - g_B holds no GNSS
+noise at all. Its variance is that of one epoch's change of x_AB, which is
+at most sigma^2_AB tau_0^2 for white PM and white FM. The hat estimates of
+level 0 always sum to sigma^2_AB, and the floor can only raise them, so V_A +
+V_B is never below the pair's own variance. The pair test therefore bounds
+the false steps at the rate of a k-sigma excursion, whatever the hat does.
+
+We need this because the hat is often clamped. At the reset interval of 10
+us with 30 ps of GNSS noise and a bin of 8.14 ps in every reading, g_A - g_B
+has a variance of about 11 ps^2, while the level-0 hat of an oscillator
+without noise of its own scatters by about 2e-12 / sqrt(N) around zero. One
+of the two hats then sits at FLOOR in most epochs, and its V_j falls to one
+LSB.
+Without the pair test such a member is a candidate whenever its partner
+holds any weight (under a cap, for example), and GNSS then picks one of the
+two members almost at random.
+
+With inverse-variance weights and no cap, e_j^2 > k^2 V_j already implies
+the pair test, so the pair test changes no decision made on consistent
+variances, and a step is found as soon as before. ``make unit-ens`` checks
+both sides at a 1 s interval under a cap of 0.7 and FLOOR at its reset
+value: noise drops no member, and a frequency step of 1e-8 in B drops B
+alone within two epochs.
 
 Weights
 -------
@@ -171,8 +199,9 @@ level 0 of ``skd_avar`` (result words 0x309 and 0x30A, pair count 0x406, and
 the interval 0x304) and the servo words g (0x101), D_base (0x104) and D in
 force (0x141). It leaves x_EG in r40 (phase units, rounded), its validity
 (x_AG valid) in r41, and f_A as a fraction (2^-64) in r42. It clobbers r1
-to r31 and r48 to r63. It runs at most about 620 cycles (typically 360),
-measured on the sequencer's instruction-level model.
+to r31 and r48 to r63. It ran at most about 620 cycles (typically 360) on
+the sequencer's instruction-level model before the pair test was added. The
+pair test adds 32 issue cycles in every epoch with both members active.
 
 Configuration registers are shadowed and reach the program at the next tick
 (doc/regs/ens.rst).
@@ -198,11 +227,7 @@ Limits
 - The step test cannot tell which member stepped while GNSS noise swamps
   the step (2 ns of GNSS jitter at 10 us against a step of 10 ps per
   epoch, for example), so it then blames a member at random.
-- A member whose hat variance is clamped to the floor gets a k-sigma
-  threshold near zero, so ordinary noise trips the step test and GNSS then
-  blames the noisier member. FLOOR (doc/regs/avar.rst) must therefore be set
-  near the smallest variance the oscillators really have, and MIN_PAIRS high
-  enough that the first measured variances are not far too small.
 - Each member starts with f_j = 0. A member whose true frequency against the
-  ensemble is far from zero fails the step test in its first epochs and is
-  dropped and re-estimated once, which is the intended recovery.
+  ensemble differs by more than the pair threshold per epoch fails the step
+  test in its first epochs and is dropped and re-estimated once, which is
+  the intended recovery.

@@ -133,6 +133,10 @@ class Ensemble:
             k2 = config.ksigma2 / 256.0
             candidates = [j for j in range(2)
                           if (predicted[j] - mean) ** 2 > k2 * variances[j]]
+            # Pair test: the difference of the two predictions must itself
+            # lie outside k sigma of the pair, whose variance is V_A + V_B.
+            if (predicted[0] - predicted[1]) ** 2 <= k2 * (variances[0] + variances[1]):
+                candidates = []
             if candidates:
                 stepped = True
                 gnss_now = (x_ag, x_bg)

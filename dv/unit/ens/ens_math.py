@@ -93,6 +93,8 @@ class EnsembleReference:
         if sum(active) == 2:
             mean = sum(w[j] * g[j] for j in range(2)) / ONE
             cand = [(g[j] - mean) ** 2 > self.k2 * var[j] for j in range(2)]
+            if (g[0] - g[1]) ** 2 <= self.k2 * (var[0] + var[1]):
+                cand = [False, False]
             if any(cand):
                 last = self.gnss_last
                 if valid_ag and valid_bg and last[0] is not None and last[1] is not None:

@@ -45,6 +45,7 @@ async def count_pulses(clk, signal, counts):
 
 async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity=None):
     bench = StatBench(dut, interval_us)
+    bench.hats = []  # AVAR_A and AVAR_B words of every epoch
     await bench.start(gain=GAIN, dac_base=DAC_BASE)
     await bench.reg(WINDOW_ENS, 0x000, cap)
     await bench.reg(WINDOW_ENS, 0x010, min_pairs)
@@ -68,6 +69,7 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
         await bench.epoch(fine, valid, dac_prev=dac)
         words = [await bench.reg(WINDOW_AVAR, 0x100 + 4 * j) for j in (3, 4, 6)]
         sigma2 = [np.frombuffer(np.uint32(w).tobytes(), np.float32)[0] for w in words[:2]]
+        bench.hats.append(words[:2])
         reference.epoch(*[f / FINE_PER_NS for f in fine], valid, [float(s) for s in sigma2],
                         words[2], dac)
         phase, weights, drop = await ensemble_state(bench)
@@ -113,9 +115,8 @@ async def step_in_b_with_cap(dut):
     b = white_fm(rng, EPOCHS, tau0, 2e-10)
     b = b + np.where(n > step_at, (n - step_at) * 1e-8 * tau0, 0.0)
     cap = int(0.7 * ONE)
-    # The floor sits near A's own variance. At the default floor A's hat
-    # estimate clamps to 2^-100, its threshold collapses, and ordinary noise
-    # trips the step test (a known limit, see the ensemble notes).
+    # The floor sits near A's own variance, so A's hat estimate rarely
+    # clamps (noise_at_reset_floor runs at the reset floor).
     bench, history, pulses = await run(dut, 1000000, cap, (a - gnss, b - gnss, a - b),
                                        floor=1e-21, min_pairs=64)
     # capped before the step, B alone dropped after it, A then exactly 2^30
@@ -126,6 +127,52 @@ async def step_in_b_with_cap(dut):
     assert pulses == 1, f"{pulses} member_drop pulses"
     assert await bench.reg(WINDOW_ENS, 0x060) == 0
     assert await bench.reg(WINDOW_ENS, 0x064) == 1
+
+
+@cocotb.test()
+async def noise_at_reset_floor(dut):
+    """Cap 0.7 and FLOOR, MIN_PAIRS and k at their reset values: the hat
+    estimate of A often clamps to the floor, and ordinary noise drops no
+    member."""
+    start_watchdog(dut.clk, EPOCHS * 4000 + 10000)
+    rng = np.random.default_rng(14)
+    tau0 = 1e9
+    gnss = white_pm(rng, EPOCHS, 0.05)
+    a = white_fm(rng, EPOCHS, tau0, 5e-11)
+    b = white_fm(rng, EPOCHS, tau0, 1e-10)
+    cap = int(0.7 * ONE)
+    bench, history, pulses = await run(dut, 1000000, cap, (a - gnss, b - gnss, a - b))
+    floor = await bench.reg(WINDOW_AVAR, 0x008)
+    assert floor == 0x0D80_0000, f"FLOOR {floor:#x}"
+    clamped = sum(1 for hat_a, _ in bench.hats if hat_a == floor)
+    assert clamped >= EPOCHS // 10, f"the hat of A reached the floor in only {clamped} epochs"
+    assert all(drop == [0, 0] for _, drop in history), "a member was dropped on noise"
+    assert pulses == 0, f"{pulses} member_drop pulses"
+    assert [await bench.reg(WINDOW_ENS, 0x060 + 4 * j) for j in range(2)] == [0, 0]
+    dut._log.info("hat of A at the floor in %d epochs", clamped)
+
+
+@cocotb.test()
+async def step_in_b_at_reset_floor(dut):
+    """The step of step_in_b_with_cap with FLOOR at its reset value: B alone
+    is dropped, in the epochs right after the step."""
+    start_watchdog(dut.clk, EPOCHS * 4000 + 10000)
+    rng = np.random.default_rng(12)
+    tau0 = 1e9
+    step_at = EPOCHS // 2
+    n = np.arange(EPOCHS)
+    gnss = white_pm(rng, EPOCHS, 0.05)
+    a = white_fm(rng, EPOCHS, tau0, 5e-11)
+    b = white_fm(rng, EPOCHS, tau0, 2e-10)
+    b = b + np.where(n > step_at, (n - step_at) * 1e-8 * tau0, 0.0)
+    cap = int(0.7 * ONE)
+    bench, history, pulses = await run(dut, 1000000, cap, (a - gnss, b - gnss, a - b),
+                                       min_pairs=64)
+    assert all(drop == [0, 0] for _, drop in history[:step_at + 1]), "a drop before the step"
+    weights, drop = history[step_at + 2]
+    assert weights == [ONE, 0] and drop[0] == 0 and drop[1] > 0, f"after: {weights} {drop}"
+    assert pulses == 1, f"{pulses} member_drop pulses"
+    assert [await bench.reg(WINDOW_ENS, 0x060 + 4 * j) for j in range(2)] == [0, 1]
 
 
 @cocotb.test()
