@@ -23,13 +23,19 @@ Offset  Name              Access  Reset        Fields
 0x020   CHECK_SUM         R       0x4000_0000  weight sum of the last check
 0x024   PHASE_LO          R       0            x0 (A against the ensemble), 2^-32 ns, bits 31:0
 0x028   PHASE_HI          R       0            bits 63:32
-0x040   DEFAULT_AVAR[j]   RW      0x1E3C_E508  Allan variance used for member j until MIN_PAIRS, binary32
-                                               (1e-20), at 0x040 + 4 j, shadowed
+0x040   DEFAULT_AVAR[j]   RW      0x2B8C_BCCC  Allan variance used for member j until MIN_PAIRS, binary32
+                                               (1e-12), at 0x040 + 4 j, shadowed
 0x060   DROPS[j]          RW      0            drops of member j, at 0x060 + 4 j
 0x100   MEMBER[j]         R       see below    state of member j at 0x100 + 32 j
 ======  ================  ======  ===========  ===========================================================
 
 Members: j = 0 is A and j = 1 is B.
+
+The reset value of DEFAULT_AVAR suits the reset interval of 10 us, where it
+keeps the step test above the quantization noise of the phases
+(doc/units/ens.rst). At a 1 s interval it saturates V_j at 2^15 ns^2 and
+sets the sequencer's saturation flag until MIN_PAIRS, so the host writes
+DEFAULT_AVAR for the interval it uses.
 
 =======  ==========  =====================================================
 Offset   Name        Content

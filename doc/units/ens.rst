@@ -102,8 +102,8 @@ We need this because the hat is often clamped. At the reset interval of 10
 us with 30 ps of GNSS noise and a bin of 8.14 ps in every reading, g_A - g_B
 has a variance of about 11 ps^2, while the level-0 hat of an oscillator
 without noise of its own scatters by about 2e-12 / sqrt(N) around zero. One
-of the two hats then sits at FLOOR in most epochs, and its V_j falls to one
-LSB.
+of the two hats then sits at FLOOR in most epochs (158 of 160 in the
+reset-value case of ``make unit-ens``), and its V_j falls to one LSB.
 Without the pair test such a member is a candidate whenever its partner
 holds any weight (under a cap, for example), and GNSS then picks one of the
 two members almost at random.
@@ -114,6 +114,12 @@ variances, and a step is found as soon as before. ``make unit-ens`` checks
 both sides at a 1 s interval under a cap of 0.7 and FLOOR at its reset
 value: noise drops no member, and a frequency step of 1e-8 in B drops B
 alone within two epochs.
+
+Until N_0 reaches MIN_PAIRS the test runs on DEFAULT_AVAR. Its reset value
+of 1e-12 gives V_j = 100 ps^2 at 10 us, so the pair threshold of 71 ps per
+epoch lies far above the quantization noise, and a block at its reset
+values drops no member on noise. At other intervals the host sets
+DEFAULT_AVAR near the variance that level 0 will measure.
 
 Weights
 -------

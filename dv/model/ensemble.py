@@ -8,7 +8,7 @@ V_MAX = 2.0 ** 15                    # V_j saturates here, ns^2
 
 class EnsembleConfig:
     def __init__(self, cap=ONE, ksigma2=6400, kf=6, kr=2, drop_epochs=64, min_pairs=32,
-                 default_avar=(1e-20, 1e-20), efc_gain=1844674 / 2.0 ** 64,
+                 default_avar=(1e-12, 1e-12), efc_gain=1844674 / 2.0 ** 64,
                  dac_base=0x80000):
         self.cap = cap
         self.ksigma2 = ksigma2

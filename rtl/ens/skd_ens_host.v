@@ -67,7 +67,7 @@ module skd_ens_host #(
   localparam [REG_W-1:0] GAINS_RESET = 32'h0000_0206;  // KR = 2, KF = 6
   localparam [REG_W-1:0] DROP_EPOCHS_RESET = 32'd64;
   localparam [REG_W-1:0] MIN_PAIRS_RESET = 32'd32;
-  localparam [REG_W-1:0] DEFAULT_RESET = 32'h1E3C_E508;  // 1e-20
+  localparam [REG_W-1:0] DEFAULT_RESET = 32'h2B8C_BCCC;  // 1e-12
 
   // REQUEST
   reg              pending_reg;

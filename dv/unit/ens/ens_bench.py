@@ -46,7 +46,7 @@ CONFIG = {  # host offset: (load/store word, reset value, write mask)
     R_DROP_EPOCHS: (LS_DROP_EPOCHS, 64, 0xFFFF),
     R_MIN_PAIRS: (LS_MIN_PAIRS, 32, 0xFFFFFFFF),
 }
-DEFAULT_AVAR_RESET = 0x1E3CE508
+DEFAULT_AVAR_RESET = 0x2B8CBCCC
 
 
 def member_word(member, word):

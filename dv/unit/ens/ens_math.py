@@ -45,7 +45,7 @@ class EnsembleReference:
     members' Allan variances at the epoch interval."""
 
     def __init__(self, interval_us, cap=ONE, ksigma2=6400, kf=6, kr=2, drop_epochs=64,
-                 min_pairs=32, efc_gain=0, dac_base=0, default_avar=(1e-20, 1e-20)):
+                 min_pairs=32, efc_gain=0, dac_base=0, default_avar=(1e-12, 1e-12)):
         self.tau0 = interval_us * 1000.0
         self.cap = cap
         self.k2 = ksigma2 / 256.0

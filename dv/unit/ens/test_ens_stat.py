@@ -130,6 +130,28 @@ async def step_in_b_with_cap(dut):
 
 
 @cocotb.test()
+async def reset_values_at_10us(dut):
+    """Every register at its reset value, 10 us epochs, 30 ps of GNSS noise
+    and one interpolator bin of quantization on every reading: no member is
+    dropped, in the default period or after it."""
+    start_watchdog(dut.clk, EPOCHS * 4000 + 10000)
+    rng = np.random.default_rng(15)
+    tau0 = 1e4
+    n = np.arange(EPOCHS)
+    half_bin = 8.14e-3 / 2
+    gnss = white_pm(rng, EPOCHS, 0.03) + rng.uniform(-half_bin, half_bin, EPOCHS)
+    a = 1e-9 * tau0 * n
+    b = -5e-10 * tau0 * n + rng.uniform(-half_bin, half_bin, EPOCHS)
+    bench, history, pulses = await run(dut, 10, ONE, (a - gnss, b - gnss, a - b))
+    floor = await bench.reg(WINDOW_AVAR, 0x008)
+    clamped = sum(1 for hat_a, hat_b in bench.hats if floor in (hat_a, hat_b))
+    assert clamped, "no hat estimate reached the floor"
+    assert all(drop == [0, 0] for _, drop in history), "a member was dropped on noise"
+    assert pulses == 0, f"{pulses} member_drop pulses"
+    dut._log.info("a hat estimate at the floor in %d epochs", clamped)
+
+
+@cocotb.test()
 async def noise_at_reset_floor(dut):
     """Cap 0.7 and FLOOR, MIN_PAIRS and k at their reset values: the hat
     estimate of A often clamps to the floor, and ordinary noise drops no
