@@ -94,8 +94,8 @@ Every prediction error is a share of the same difference, e_A = w_B (g_A -
 g_B) / 2^30 and e_B = -w_A (g_A - g_B) / 2^30, and g_A - g_B holds no GNSS
 noise at all. Its variance is that of one epoch's change of x_AB, which is
 at most sigma^2_AB tau_0^2 for white PM and white FM. The hat estimates of
-level 0 always sum to sigma^2_AB, and the floor can only raise them, so V_A +
-V_B is never below the pair's own variance. The pair test therefore bounds
+level 0 sum to sigma^2_AB (to the rounding of the results), and the floor
+can only raise them, so V_A + V_B is not below the pair's own variance. The pair test therefore bounds
 the false steps at the rate of a k-sigma excursion, whatever the hat does.
 
 We need this because the hat is often clamped. At the reset interval of 10
