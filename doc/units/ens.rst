@@ -31,7 +31,7 @@ w_j       2^-30, unsigned 31 bits               sum exactly 2^30
 The float64 model below uses ns and ns per epoch. The fixed-point update
 rounds each frequency step and each weighted product to its LSB, so the
 ensemble time of the program follows the model to far better than 1 ps over
-2,000 epochs: 0.0053 ps at a 10 us interval and 0.0005 ps in the frequency
+2,000 epochs: 0.0082 ps at a 10 us interval and 0.0005 ps in the frequency
 step case at 1 s, in ``make unit-ens VARIANTS=long``, which runs the RTL for
 2,000 epochs by hand. CI runs 160.
 

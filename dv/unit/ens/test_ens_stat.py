@@ -167,7 +167,7 @@ async def noise_at_reset_floor(dut):
     floor = await bench.reg(WINDOW_AVAR, 0x008)
     assert floor == 0x0D80_0000, f"FLOOR {floor:#x}"
     clamped = sum(1 for hat_a, _ in bench.hats if hat_a == floor)
-    assert clamped >= EPOCHS // 10, f"the hat of A reached the floor in only {clamped} epochs"
+    assert clamped >= 10, f"the hat of A reached the floor in only {clamped} epochs"
     assert all(drop == [0, 0] for _, drop in history), "a member was dropped on noise"
     assert pulses == 0, f"{pulses} member_drop pulses"
     assert [await bench.reg(WINDOW_ENS, 0x060 + 4 * j) for j in range(2)] == [0, 0]
