@@ -8,7 +8,7 @@ V_MAX = 2.0 ** 15                    # V_j saturates here, ns^2
 
 class EnsembleConfig:
     def __init__(self, cap=ONE, ksigma2=6400, kf=6, kr=2, drop_epochs=64, min_pairs=32,
-                 default_avar=(1e-20, 1e-20), efc_gain=1844674 / 2.0 ** 64,
+                 default_avar=(1e-12, 1e-12), efc_gain=1844674 / 2.0 ** 64,
                  dac_base=0x80000):
         self.cap = cap
         self.ksigma2 = ksigma2
@@ -133,6 +133,10 @@ class Ensemble:
             k2 = config.ksigma2 / 256.0
             candidates = [j for j in range(2)
                           if (predicted[j] - mean) ** 2 > k2 * variances[j]]
+            # Pair test: the difference of the two predictions must itself
+            # lie outside k sigma of the pair, whose variance is V_A + V_B.
+            if (predicted[0] - predicted[1]) ** 2 <= k2 * (variances[0] + variances[1]):
+                candidates = []
             if candidates:
                 stepped = True
                 gnss_now = (x_ag, x_bg)

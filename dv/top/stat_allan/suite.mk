@@ -32,3 +32,7 @@ KNOWN_FAIL := test_theory_random_walk_fm
 ifeq ($(VARIANT),long)
 KNOWN_FAIL += test_theory_white_fm
 endif
+
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv

@@ -11,6 +11,10 @@ DEFINES  := SKD_ALU_RUN_BOUND=70000
 TIMEOUT  := 300
 VARIANTS := default mul
 
+# Shared event counters and their checker
+SOURCES  += rtl/common/skd_event_counter.v
+CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv
+
 ifeq ($(VARIANT),)
 $(MODE)-run: $(ALU_TEST_ROM)
 
