@@ -4,9 +4,11 @@ progress
 
 [options]
 mode prove
+safety: depth 5
+progress: depth 10
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 safety: read_slang --top skd_tsc_reorder_formal skd_tsc_reorder.v skd_tsc_reorder_formal.sv

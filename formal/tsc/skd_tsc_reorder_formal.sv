@@ -1,4 +1,10 @@
 // Formal harness of the reorder buffer: release order, nothing lost or doubled.
+`ifdef PROGRESS
+`define invariant(expression) assume (expression)
+`else
+`define invariant(expression) assert (expression)
+`endif
+
 module skd_tsc_reorder_formal (
     input logic       clk,
     input logic       s_valid,
@@ -15,7 +21,7 @@ module skd_tsc_reorder_formal (
   localparam LEAD = 8;  // arrivals lie within this of the watermark
   localparam STEP = 2;  // largest watermark step per cycle
   localparam GATE = 4;  // a gated record lies this close to the gate end
-  localparam RELEASE_BOUND = DEPTH + 3;
+  localparam RELEASE_BOUND = DEPTH + 1;
   localparam GEN_W = 2;
   localparam ORDER_W = GEN_W + KEY_W;
   localparam CELL_W = ORDER_W + 1 + 3;
@@ -23,7 +29,11 @@ module skd_tsc_reorder_formal (
   // Reset in the first cycle only; reset in traffic is left to simulation.
   logic first = 1'b1;
   logic rst;
-  always_ff @(posedge clk) first <= 1'b0;
+  logic second;  // the cycle after reset, with the environment registers unknown
+  always_ff @(posedge clk) begin
+    first  <= 1'b0;
+    second <= first;
+  end
   assign rst = first;
 
   logic       m_valid;
@@ -135,6 +145,89 @@ module skd_tsc_reorder_formal (
     end
   end
 
+  // INDUCTION INVARIANTS
+  // These make the properties below inductive at a small depth. The safety
+  // task proves them, and the progress task assumes them.
+  logic [DEPTH-1:0] cell_valid;
+  logic [5:0] cell_key[DEPTH];
+  logic [1:0] cell_gen[DEPTH];
+  logic [DEPTH-1:0] cell_watch;
+  logic [DEPTH-1:0] cell_gate;
+  logic [2:0] held;
+  logic [2:0] gated;
+  logic [5:0] head_key;
+  logic [1:0] watch_index;
+  logic head_due;
+
+  always_comb begin
+    held  = 3'd0;
+    gated = 3'd0;
+    for (int i = 0; i < DEPTH; i++) begin
+      cell_valid[i] = u_reorder.valid_reg[i];
+      cell_key[i]   = u_reorder.cells[i*CELL_W+:KEY_W];
+      cell_gen[i]   = u_reorder.cells[i*CELL_W+KEY_W+:GEN_W];
+      cell_watch[i] = u_reorder.cells[i*CELL_W+ORDER_W];
+      cell_gate[i]  = u_reorder.cells[i*CELL_W+ORDER_W+1];
+      held          = held + 3'(cell_valid[i]);
+      gated         = gated + 3'(cell_valid[i] && cell_gate[i]);
+    end
+    watch_index = 2'd0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (cell_valid[i] && cell_watch[i]) watch_index = 2'(i);
+    end
+  end
+  assign head_key = cell_key[0];
+  assign head_due = cell_valid[0] && at_or_before(head_key, watermark_before);
+
+  // Every key held lies in [watermark - SPAN_BACK, watermark + LEAD), a
+  // window of half the key range, in which the modular compare is exact.
+  localparam SPAN_BACK = 12;
+
+  function automatic logic in_window(logic [5:0] key, logic [5:0] mark);
+    logic [5:0] offset;
+    offset = key - mark + 6'(SPAN_BACK);
+    return offset < 6'(SPAN_BACK + LEAD);
+  endfunction
+
+  always_comb begin
+    if (!first) begin
+      `invariant((u_reorder.valid_reg & (u_reorder.valid_reg + 1'b1)) == '0);
+      `invariant(level == held);
+      `invariant(u_reorder.tag_count_reg == gated);
+      `invariant(watch_in || !watch_out);
+      `invariant(u_reorder.head_due_reg == head_due);
+      if (gated != 3'd0) `invariant(gate_before && !u_reorder.done_reg);
+      if (gate_before && !u_reorder.done_reg && !second)
+        `invariant(at_or_before(watermark_before, gate_end_before));
+    end
+  end
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_cell
+    always_comb begin
+      if (!first && cell_valid[i]) begin
+        `invariant(cell_gen[i] == 2'd0);
+        `invariant(in_window(cell_key[i], watermark_before));
+        if (i + 1 < DEPTH && cell_valid[i+1]) `invariant(at_or_before(cell_key[i], cell_key[i+1]));
+        if (cell_gate[i]) `invariant(6'(gate_end_before - cell_key[i]) < GATE);
+        if (cell_watch[i]) `invariant(watch_in && !watch_out && cell_key[i] == watch_key);
+        if (m_valid) `invariant(at_or_before(m_key[KEY_W-1:0], cell_key[i]));
+        if (last_seen && since_last != 3'd7 && at_or_before(cell_key[i], watermark_before))
+          `invariant(at_or_before(last_key, cell_key[i]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (!first) begin
+      // A released key lags the watermark by at most SPAN_BACK + STEP, and
+      // the lag then grows by at most STEP a cycle.
+      if (m_valid) `invariant(6'(watermark_before - m_key[KEY_W-1:0]) <= 6'(SPAN_BACK + STEP));
+      if (last_seen && since_last != 3'd7)
+        `invariant(
+            6'(watermark_before - last_key) <= 6'(SPAN_BACK + 2 * STEP) + 6'(STEP) * since_last);
+    end
+  end
+
   always_comb begin
     if (!rst) begin
       if (s_valid) assume (lead < LEAD);
@@ -153,17 +246,23 @@ module skd_tsc_reorder_formal (
       // Release order. Keys are compared modulo 2^6, so the check covers
       // releases less than 7 cycles apart, in which the watermark moves by
       // at most 14. A later release follows from the watermark alone.
-      if (m_valid && last_seen && since_last != 3'd7) assert (at_or_before(last_key, m_key));
-      assert (!overflow);
+      if (m_valid && last_seen && since_last != 3'd7) `invariant(at_or_before(last_key, m_key));
+      `invariant(!overflow);
       // nothing lost, nothing doubled, key kept
-      if (watch_in && !watch_out)
-        assert (watch_cells == 3'd1);
-        else assert (watch_cells == 3'd0);
-      if (watch_pop) assert (watch_in && !watch_out);
-      if (watch_pop) assert (u_reorder.cells[KEY_W-1:0] == watch_key);
+      if (watch_in && !watch_out) `invariant(watch_cells == 3'd1);
+      else `invariant(watch_cells == 3'd0);
+      if (watch_pop) `invariant(watch_in && !watch_out);
+      if (watch_pop) `invariant(u_reorder.cells[KEY_W-1:0] == watch_key);
 `ifdef PROGRESS
       // released within a bound once the watermark has passed it
       assert (watch_due <= RELEASE_BOUND);
+
+      // Once due, the watched record moves one cell down in every cycle.
+      if (!first && !watch_in) assert (watch_due == 4'd0);
+      if (!first && watch_in && !watch_out && watch_due != 4'd0) begin
+        assert (at_or_before(watch_key, watermark_before));
+        assert (watch_due + 4'(watch_index) <= 4'(DEPTH));
+      end
 `endif
     end
   end
