@@ -1,3 +1,7 @@
+[tasks]
+order
+once
+
 [options]
 mode bmc
 depth 24
@@ -6,7 +10,8 @@ depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -I. --top skd_tsc_merge_formal skd_fifo.v skd_tsc_group_fifo.v skd_tsc_capture.v skd_tsc_merge.v skd_tsc_merge_formal.sv
+order: read_slang -I. --top skd_tsc_merge_formal skd_fifo.v skd_tsc_group_fifo.v skd_tsc_capture.v skd_tsc_merge.v skd_tsc_merge_formal.sv
+once: read_slang -I. -DONCE --top skd_tsc_merge_formal skd_fifo.v skd_tsc_group_fifo.v skd_tsc_capture.v skd_tsc_merge.v skd_tsc_merge_formal.sv
 prep -top skd_tsc_merge_formal
 setundef -anyseq
 

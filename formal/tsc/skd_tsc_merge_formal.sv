@@ -156,11 +156,14 @@ module skd_tsc_merge_formal (
     if (!first)
       assume (watch_channel == watch_channel_before && watch_coarse == watch_coarse_before);
     if (!rst) begin
+`ifndef ONCE
       // merge order
       if (stamp_valid && seen) begin
         assert (stamp_coarse > last_coarse
                 || (stamp_coarse == last_coarse && stamp_channel > last_channel));
       end
+      assert (!group_overflow);
+`else
       // no loss, no duplication, same code
       assert (watch_out <= {1'b0, watch_in});
       if (watch_stamp) begin
@@ -168,7 +171,7 @@ module skd_tsc_merge_formal (
         assert (stamp_code == watch_code && stamp_cal == watch_cal);
       end
       if (watch_in && watch_age >= SETTLE_BOUND) assert (watch_out == 2'd1);
-      assert (!group_overflow);
+`endif
     end
   end
 
