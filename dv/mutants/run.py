@@ -12,6 +12,8 @@ KNOWN_ISSUES = Path("doc/known_issues.rst")
 MAX_WAIVED = 2
 WORK = Path("build/mutants")
 FIELDS = ["kind", "place", "operator", "old", "new", "test"]
+PROOFS = Path("dv/mutants/equiv")
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "1800"))
 
 
 def read_rows():
@@ -35,7 +37,47 @@ def copy_tree(destination):
     subprocess.run(["tar", "-xf", "-", "-C", str(destination)], input=packed, check=True)
 
 
+def write_original(tree, path):
+    # The unmutated unit goes beside the mutant under a name of its own, so
+    # that a proof can instantiate both.
+    source = tree / path
+    module = source.stem
+    text = re.sub(rf"^module {module}\b", f"module {module}_original", source.read_text(),
+                  count=1, flags=re.MULTILINE)
+    original = tree / "build/equiv" / f"{module}_original.v"
+    original.parent.mkdir(parents=True, exist_ok=True)
+    original.write_text(text)
+
+
+def run_proof(tree, name):
+    # An equivalence proof of the mutant against the unmutated unit. Only a
+    # proof that ends in PASS counts; a counterexample means the mutant
+    # differs, and anything else leaves the row not run.
+    script = PROOFS / f"{name}.sby"
+    work = tree / "build/equiv" / name
+    if not (tree / script).exists():
+        return "not run", f"no proof {script}"
+    with open(tree / "mutant.log", "w") as log:
+        run = subprocess.run(["timeout", "-k", "10", str(PROOF_TIMEOUT), "sby", "-f", "-d",
+                              str(work.resolve()), script.name],
+                             cwd=tree / script.parent, stdout=log, stderr=subprocess.STDOUT)
+    if run.returncode in (124, 137):
+        return "not run", f"proof stopped at its {PROOF_TIMEOUT} s limit"
+    status = (work / "status").read_text().split() if (work / "status").exists() else []
+    status = status[0] if status else "ERROR"
+    if status == "PASS":
+        text = (tree / script).read_text()
+        depth = re.search(r"^depth (\d+)$", text, re.MULTILINE)
+        bounded = re.search(r"^mode bmc$", text, re.MULTILINE)
+        return "proved", f"bounded, depth {depth.group(1)}" if bounded and depth else "unbounded"
+    if status == "FAIL":
+        return "differs", f"counterexample in {script.name}"
+    return "not run", f"proof ended {status}"
+
+
 def run_test(tree, test):
+    if test.startswith("proof:"):
+        return run_proof(tree, test.partition(":")[2])
     target, _, testcase = test.partition(":")
     command = ["make", "--no-print-directory", target]
     if testcase:
@@ -76,6 +118,10 @@ def main():
     if not rows:
         print("no mutants in dv/mutants/mutants.rst")
         return 1
+    # MUTANT_ROWS=M021,M031 runs those rows alone, for a quick look at them.
+    chosen = [name for name in os.environ.get("MUTANT_ROWS", "").split(",") if name]
+    if chosen:
+        rows = [row for row in rows if row["name"] in chosen]
 
     waived = set(re.findall(r"^   \* - (M\d+)$", WAIVERS.read_text(), re.MULTILINE))
     if len(waived) > MAX_WAIVED:
@@ -88,9 +134,16 @@ def main():
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1))
     tests = sorted({row["test"] for row in rows})
 
+    proof_places = {row["test"]: row["place"].rsplit(":", 1)[0] for row in rows
+                    if row["test"].startswith("proof:")}
+
     def run_baseline(test):
         tree = WORK / ("baseline-" + test.replace(":", "-"))
         copy_tree(tree)
+        if test in proof_places:
+            if not (tree / proof_places[test]).exists():
+                return "not run", "line gone"
+            write_original(tree, proof_places[test])
         return run_test(tree, test)
 
     def run_row(row):
@@ -104,10 +157,16 @@ def main():
                    if text.split("//")[0].strip() == row["old"]]
         number = min(matches, key=lambda index: abs(index - (int(line) - 1))) if matches else -1
         if matches:
+            if row["test"].startswith("proof:"):
+                write_original(tree, path)
             indent = source[number][:len(source[number]) - len(source[number].lstrip())]
             source[number] = indent + row["new"] + "\n"
             (tree / path).write_text("".join(source))
             status, detail = run_test(tree, row["test"])
+            if status == "proved":
+                return "equivalent", f"to the unmutated unit ({detail})"
+            if status == "differs":
+                return "survived", f"not equivalent ({detail}), needs a test"
             return ("survived" if status == "passed" else status), detail
         return "not run", "line gone"
 
@@ -116,7 +175,7 @@ def main():
         row_runs = [pool.submit(run_row, row) for row in rows]
         baseline_outcomes = {test: run.result() for test, run in baseline_runs.items()}
         outcomes = [run.result() for run in row_runs]
-    baseline = {test: baseline_outcomes[test][0] == "passed" for test in tests}
+    baseline = {test: baseline_outcomes[test][0] in ("passed", "proved") for test in tests}
     for test in tests:
         status, detail = baseline_outcomes[test]
         print(f"baseline {test}: " + ("passes" if baseline[test] else f"FAILS ({status}: {detail})"))
@@ -126,7 +185,7 @@ def main():
     # A survivor named in the known issues is reported as such and does not
     # fail the target, as for tests. It still counts as a survivor.
     listed = KNOWN_ISSUES.read_text() if KNOWN_ISSUES.exists() else ""
-    tally = {"killed": 0, "survived": 0, "waived": 0, "not run": 0}
+    tally = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0, "not run": 0}
     known = 0
     for row, (status, detail) in zip(rows, outcomes):
         if status == "survived" and row["name"] in waived:
@@ -135,10 +194,13 @@ def main():
             known += 1
             detail = "listed in the known issues"
         tally[status] += 1
-        print(f"{row['name']} {row['place']} {row['operator']}: {status} {detail}".rstrip())
+        label = "proved equivalent" if status == "equivalent" else status
+        print(f"{row['name']} {row['place']} {row['operator']}: {label} {detail}".rstrip())
     print(f"{tally['killed']} killed, {tally['survived']} survived ({known} of them listed as known), "
-          f"{tally['waived']} waived, {tally['not run']} not run")
-    return 0 if tally["killed"] + tally["waived"] + known == len(rows) else 1
+          f"{tally['equivalent']} proved equivalent, {tally['waived']} waived, "
+          f"{tally['not run']} not run")
+    settled = tally["killed"] + tally["equivalent"] + tally["waived"] + known
+    return 0 if settled == len(rows) else 1
 
 
 if __name__ == "__main__":
