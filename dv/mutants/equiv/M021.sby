@@ -6,7 +6,7 @@ vcd off
 abc scorr; pdr
 
 [script]
-read_slang --top skd_tod_step --top skd_tod_step_original skd_tod_offset.v skd_tod_step.v skd_tod_step_original.v
+read_slang -Irtl/include -yrtl/tod -yrtl/common --libext .v --top skd_tod_step --top skd_tod_step_original rtl/tod/skd_tod_step.v skd_tod_step_original.v
 proc
 opt_clean
 # Every register but the mutated one is compared as an output as well,
@@ -24,7 +24,6 @@ setundef -anyseq
 setundef -zero -init
 
 [files]
-../../../rtl/tod/skd_tod_offset.v
-../../../rtl/tod/skd_tod_step.v
+../../../rtl
 ../../../build/equiv/skd_tod_step_original.v
 skd_equiv_harness.sv

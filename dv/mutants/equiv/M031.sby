@@ -12,7 +12,7 @@ vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -I. --top skd_alu --top skd_alu_original skd_alu_rom.v skd_alu_regfile.v skd_alu_exec.v skd_alu_mul.v skd_alu_seed.v skd_alu.v skd_alu_original.v
+read_slang -Irtl/include -Irtl/alu -yrtl/alu -yrtl/common --libext .v --top skd_alu --top skd_alu_original rtl/alu/skd_alu.v skd_alu_original.v
 proc
 opt_clean
 miter -equiv -flatten -make_outputs skd_alu_original skd_alu skd_miter
@@ -25,13 +25,6 @@ setundef -anyseq
 setundef -zero -init
 
 [files]
-../../../rtl/include/skd_defines.vh
-../../../rtl/alu/skd_alu_ops.vh
-../../../rtl/alu/skd_alu_rom.v
-../../../rtl/alu/skd_alu_regfile.v
-../../../rtl/alu/skd_alu_exec.v
-../../../rtl/alu/skd_alu_mul.v
-../../../rtl/alu/skd_alu_seed.v
-../../../rtl/alu/skd_alu.v
+../../../rtl
 ../../../build/equiv/skd_alu_original.v
 skd_equiv_harness.sv
