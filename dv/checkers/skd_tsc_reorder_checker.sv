@@ -120,6 +120,21 @@ module skd_tsc_reorder_checker #(
   a_tag_count :
   assert property (@(posedge clk) disable iff (rst) tag_count_reg == gated);
 
+  // GENERATIONS
+  // The head leaves ahead of every held record, and no held record is two
+  // generations past the watermark.
+  logic [DEPTH-1:0] head_first;
+  logic [DEPTH-1:0] generation_near;
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      head_first[i] = !valid_reg[i] || at_or_before(cells[ORDER_W-1:0], cells[i*CELL_W+:ORDER_W]);
+      generation_near[i] = !valid_reg[i] ||
+          GEN_W'(cells[i*CELL_W+KEY_W+:GEN_W] - watermark_before[KEY_W+:GEN_W]) != GEN_W'(2);
+    end
+  end
+  a_head_leaves_first :
+  assert property (@(posedge clk) disable iff (rst) pop && !forced_pop |-> &head_first);
+
   // NEVER OVERFLOWS, NEVER LATE
   // A testbench that breaks the arrival contract on purpose (late records,
   // a full buffer) defines SKD_TSC_CONTRACT_ERRORS and checks the unit's own
@@ -130,6 +145,8 @@ module skd_tsc_reorder_checker #(
       @(posedge clk) disable iff (rst)
       s_valid && watermark_known && s_key[KEY_W+:GEN_W] == watermark_before[KEY_W+:GEN_W]
       |-> arrival_lead < SPAN);
+  a_two_generations :
+  assert property (@(posedge clk) disable iff (rst) watermark_known |-> &generation_near);
   a_no_overflow :
   assert property (@(posedge clk) disable iff (rst) !forced_pop);
   a_release_order :
