@@ -26,7 +26,9 @@ class AxiLiteMaster:
         self.idle()
 
     def abort(self):
-        # Drops every transfer in flight, for a reset in mid-traffic.
+        # Drops every transfer in flight, for a reset in mid-traffic. A
+        # transfer that sees the flag idles the port again, because its task
+        # may have raised a valid since.
         self.aborted = True
         self.idle()
 
@@ -73,6 +75,7 @@ class AxiLiteMaster:
             dut.s_axil_bready.value = int(waits["b"] == 0)
             cycle = await self.cycles.before_rise()
             if self.aborted:
+                self.idle()
                 raise TransferAborted(f"write to {address:#06x}")
             for channel in ("aw", "w"):
                 if not done[channel] and self._high(f"{channel}valid") and self._high(f"{channel}ready"):
@@ -110,6 +113,7 @@ class AxiLiteMaster:
             dut.s_axil_rready.value = int(waits["r"] == 0)
             cycle = await self.cycles.before_rise()
             if self.aborted:
+                self.idle()
                 raise TransferAborted(f"read of {address:#06x}")
             if not done and self._high("arvalid") and self._high("arready"):
                 done = True
