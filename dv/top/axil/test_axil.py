@@ -34,7 +34,15 @@ def plain_registers(bench):
         registers[LBK + 0x080 + 4 * channel] = (0xFFFFFF, 0)
         registers[LBK + 0x100 + 4 * channel] = (0xFFFFFFFF, 0)
         registers[LBK + 0x180 + 4 * channel] = (0xFFFFFFFF, 0)
+    for output in range(bench.n_out):
+        registers[TOD + 0x104 + 32 * output] = (0x1FFFFFFF, 0)
+        registers[TOD + 0x108 + 32 * output] = (0xFFFF, 0)
     return registers
+
+
+def unmapped_addresses(bench):
+    # The output block after the last one is outside the build.
+    return [0x2C00, 0x7FFC, 0xFC00, CSR + 0x1C, SRV + 0x4C, TOD + 0x104 + 32 * bench.n_out]
 
 
 class RegisterModel:
@@ -50,6 +58,7 @@ async def traffic(bench, model, count, failures, stop=None):
     # Random reads and writes, one of each in flight at once.
     rng = bench.rng
     addresses = sorted(model.registers)
+    unmapped = unmapped_addresses(bench)
     pending_write = {}
 
     async def writer():
@@ -78,7 +87,7 @@ async def traffic(bench, model, count, failures, stop=None):
     async def read_all():
         for _ in range(count):
             if rng.random() < 0.1:
-                address = rng.choice([0x2C00, 0x7FFC, 0xFC00, CSR + 0x1C, SRV + 0x4C])
+                address = rng.choice(unmapped)
                 data, response = await bench.host.read(address)
                 if response != RESP_SLVERR:
                     failures.append(f"unmapped {address:#06x}: response {response}")
@@ -277,3 +286,4 @@ async def test_interrupt_set_and_clear_same_cycle(dut):
         if not same_cycle:
             failures.append("no clear landed in the cycle of the event")
     assert not failures, "\n".join(failures)
+

@@ -17,34 +17,41 @@ TARGET_MAX_BINS = 1.5
 
 @cocotb.test()
 async def test_table_load_swap_and_fine_time(dut):
-    # A table built by the model from 2^16 uniform hits is loaded into
-    # channel 0 and swapped in. Records of that channel then use it, lose
-    # the UNCAL flag, and their error against true time meets the
-    # specification's calibration targets.
-    bench = TopBench(dut, seed=71, watchdog=200_000)
+    # Tables built by the model from 2^16 uniform hits are loaded into the
+    # first and the last input and swapped in, one after the other, while
+    # every input sees events. Records of those two channels then use their
+    # tables, lose the UNCAL flag, and their error against true time meets
+    # the specification's calibration targets.
+    bench = TopBench(dut, seed=71, watchdog=240_000)
     stamp = StampBench(bench, seed=71, ready=0.9)
     await stamp.start()
     rng = np.random.default_rng(71)
-    interpolator = stamp.interpolators[0]
-    codes = [interpolator.code(delay) for delay in rng.uniform(0.0, P_PS, 1 << 16)]
-    table = build_table(histogram(codes), 16)
-    await load_table(bench, 0, table)
-    stamp.model.tables[0] = table
-    stamp.model.uncal[0] = False
-
+    loaded = [0, bench.n_in - 1]
     failures = []
-    readback, incomplete = await read_table(bench, 0)
-    if incomplete or readback != table:
-        wrong = sum(1 for a, b in zip(readback, table) if a != b)
-        failures.append(f"table read back with {wrong} wrong entries, {incomplete} incomplete")
-    uncal = await bench.read(UNCAL)
-    if uncal != ((1 << bench.n_ch) - 1) & ~1:
-        failures.append(f"UNCAL {uncal:#x} after the swap of channel 0")
-    if await bench.read(BANK) & 1 != 1:
-        failures.append("BANK of channel 0 not switched")
+    uncal_expected = (1 << bench.n_ch) - 1
+    for channel in loaded:
+        interpolator = stamp.interpolators[channel]
+        codes = [interpolator.code(delay) for delay in rng.uniform(0.0, P_PS, 1 << 16)]
+        table = build_table(histogram(codes), 16)
+        await load_table(bench, channel, table)
+        stamp.model.tables[channel] = table
+        stamp.model.uncal[channel] = False
+        uncal_expected &= ~(1 << channel)
+
+        readback, incomplete = await read_table(bench, channel)
+        if incomplete or readback != table:
+            wrong = sum(1 for a, b in zip(readback, table) if a != b)
+            failures.append(f"channel {channel}: table read back with {wrong} wrong entries, "
+                            f"{incomplete} incomplete")
+        uncal = await bench.read(UNCAL)
+        if uncal != uncal_expected:
+            failures.append(f"UNCAL {uncal:#x} after the swap of channel {channel}, "
+                            f"model {uncal_expected:#x}")
+        if (await bench.read(BANK) >> channel) & 1 != 1:
+            failures.append(f"BANK of channel {channel} not switched")
 
     first = bench.cycles.now() + 50
-    stamp.user_events(first, first + 4 * 4800, spacing=16, channels=[0, 1])
+    stamp.user_events(first, first + 4 * 4800, spacing=32)
     await bench.cycles.fall(first + 4 * 4800 + 300)
     stamp.stream.ready = 1.0
     await bench.cycles.wait(400)
@@ -52,17 +59,20 @@ async def test_table_load_swap_and_fine_time(dut):
     stream_failures, summary = check_stream(stamp.model, stamp.stream.records,
                                             await stamp.stream_drops())
     failures += stream_failures
-    errors = np.asarray([time / 65.536 - strobe.pin_time
-                         for channel, time, _, strobe in stamp.model.expected if channel == 0])
-    rms, worst = float(np.sqrt(np.mean(errors ** 2))), float(abs(errors).max())
-    widest = interpolator.widest_ps
-    dut._log.info(f"{summary}; channel 0 calibrated error {rms:.2f} ps rms, {worst:.2f} ps max, "
-                  f"widest bin {widest:.2f} ps ({worst / widest:.2f} of it)")
-    if rms > TARGET_RMS_PS or worst > TARGET_MAX_BINS * widest:
-        failures.append(f"calibrated error {rms:.2f} ps rms, {worst:.2f} ps max")
+    for channel in loaded:
+        errors = np.asarray([time / 65.536 - strobe.pin_time
+                             for ch, time, _, strobe in stamp.model.expected if ch == channel])
+        rms, worst = float(np.sqrt(np.mean(errors ** 2))), float(abs(errors).max())
+        widest = stamp.interpolators[channel].widest_ps
+        dut._log.info(f"{summary}; channel {channel} calibrated error {rms:.2f} ps rms, "
+                      f"{worst:.2f} ps max, widest bin {widest:.2f} ps ({worst / widest:.2f} of it)")
+        if rms > TARGET_RMS_PS or worst > TARGET_MAX_BINS * widest:
+            failures.append(f"channel {channel}: calibrated error {rms:.2f} ps rms, "
+                            f"{worst:.2f} ps max")
     uncal_flags = {record.channel: bool(record.flags & FLAG_UNCAL) for record in stamp.stream.records}
-    if uncal_flags.get(0) or not uncal_flags.get(1):
-        failures.append(f"UNCAL flags per channel {uncal_flags}")
+    expected_flags = {channel: channel not in loaded for channel in range(bench.n_in)}
+    if uncal_flags != expected_flags:
+        failures.append(f"UNCAL flags per channel {uncal_flags}, model {expected_flags}")
     assert not failures, "\n".join(failures[:20])
 
 

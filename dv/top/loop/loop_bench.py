@@ -18,12 +18,15 @@ FIRST_PULSE = 3                      # the first pulse after the step to UTC
 IRQ_LOCK = 1 << 3
 IRQ_HOLDOVER = 1 << 4
 IRQ_MEMBER_DROP = 1 << 14
+OUTPUT_PHASE_NS = 1_111              # phase step between outputs
+OUTPUT_PHASE_FRAC = 0x1357
 
 
 class LoopRun:
     """The whole block at a 10 us interval on the board: oscillator A
     steered by the DAC frames, B, the GNSS receiver with its sawtooth
-    corrections written by the host, and output 0 pulsing every interval.
+    corrections written by the host, and every output pulsing once an
+    interval, output k at a phase of k times 1,111.08 ns.
     The ToD is first stepped to UTC plus a lead, and the loop takes over
     from acquisition. Every epoch is run through the loop model as well."""
 
@@ -63,6 +66,8 @@ class LoopRun:
         self.receiver = GnssReceiver(INTERVAL_PS, noise_ps, seed=seed + 7)
         self.dac = DacSlave(dut, self.bench.cycles, stamp.clock)
         self.pulses = PulseMonitor(dut, self.bench.cycles, stamp.clock, self.bench.n_out)
+        self.phases_fine = [k * (OUTPUT_PHASE_NS * 65_536 + OUTPUT_PHASE_FRAC)
+                            for k in range(self.bench.n_out)]
         self.records = []
         self.failures = []
         self.noise = {}
@@ -85,11 +90,15 @@ class LoopRun:
         seconds, intervals, remainder = gnss.step_to_utc(self.lead, 2 * INTERVAL_CYCLES)
         applied = await gnss.host_step(seconds, intervals, remainder)
         await bench.write(SRV + 0x00, 1)
-        await bench.write(TOD + 0x100, 10_000)
+        for k, phase in enumerate(self.phases_fine):
+            await bench.write(TOD + 0x100 + 32 * k, 10_000)
+            await bench.write(TOD + 0x104 + 32 * k, phase >> 16)
+            await bench.write(TOD + 0x108 + 32 * k, phase & 0xFFFF)
         # The first output target is the next whole second of the ToD, so
-        # the output is enabled once the ToD is on UTC.
+        # the outputs are enabled once the ToD is on UTC.
         await bench.cycles.fall(applied + 60)
-        await bench.write(TOD + 0x110, 1)
+        for k in range(bench.n_out):
+            await bench.write(TOD + 0x110 + 32 * k, 1)
         self.model.x_t = self.lead / 1e3
 
     # EPOCHS
@@ -141,14 +150,16 @@ class LoopRun:
                 "frequencies": frequencies}
 
     # OUTPUT PULSES
-    def pulse_errors(self):
-        """Time error of each output pulse against true UTC, in ps, by the
-        epoch of its UTC grid time."""
+    def pulse_errors(self, output=0):
+        """Time error of each pulse of an output against true UTC plus the
+        output's phase, in ps, by the epoch of its UTC grid time."""
         errors = {}
         receiver = self.gnss.receiver
-        for _, _, leave_ps in self.pulses.pulses[0]:
-            index = int(np.floor((leave_ps - receiver.grid_time(0)) / INTERVAL_PS + 0.5))
-            errors[index] = leave_ps - receiver.grid_time(index)
+        phase_ps = self.phases_fine[output] / 65.536
+        for _, _, leave_ps in self.pulses.pulses[output]:
+            target_ps = leave_ps - phase_ps
+            index = int(np.floor((target_ps - receiver.grid_time(0)) / INTERVAL_PS + 0.5))
+            errors[index] = target_ps - receiver.grid_time(index)
         return errors
 
     def measured(self, first=0):
@@ -167,19 +178,25 @@ class LoopRun:
         return [(index, seen["weights"][0], record["weights"][0])
                 for index, seen, record in self.records if index >= first]
 
-    def compare_pulses(self, first_epoch, tolerance_ps):
+    def compare_pulses(self, first_epoch, tolerance_ps, outputs=(0,)):
         # A ToD ahead of UTC reaches each target early, so the pulse error
-        # against true time is the negative of the model's x_T.
+        # against true time is the negative of the model's x_T, at every
+        # output alike. Returns the pulses of the first output compared.
         expected = {index: -record["x_t"] * 1e3 for index, _, record in self.records}
-        compared = []
-        for index, error in sorted(self.pulse_errors().items()):
-            if index < first_epoch or index not in expected:
-                continue
-            compared.append((index, error, expected[index]))
-            if abs(error - expected[index]) > tolerance_ps:
-                self.failures.append(f"output pulse of epoch {index}: {error:.2f} ps against "
-                                     f"UTC, model {expected[index]:.2f} ps")
-        return compared
+        compared = {}
+        for output in outputs:
+            compared[output] = []
+            for index, error in sorted(self.pulse_errors(output).items()):
+                if index < first_epoch or index not in expected:
+                    continue
+                compared[output].append((index, error, expected[index]))
+                if abs(error - expected[index]) > tolerance_ps:
+                    self.failures.append(f"output {output} pulse of epoch {index}: {error:.2f} ps "
+                                         f"against UTC, model {expected[index]:.2f} ps")
+            if not compared[output]:
+                self.failures.append(f"output {output}: no pulse after epoch {first_epoch} "
+                                     "to compare")
+        return compared[outputs[0]]
 
     async def irq_status(self):
         return await self.bench.read(CSR + 0x010)

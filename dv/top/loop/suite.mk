@@ -1,9 +1,8 @@
-# The whole block in the small build on a 10 us epoch. A top epoch takes
-# about 1.6 s of wall time, so make test runs the short cases of
-# test_loop.py (tens of epochs). The cases of 300 and 500 epochs are in
-# test_loop_long.py and run with make top-loop VARIANTS=long.
+# The whole block on a 10 us epoch, in both builds. make test runs the short
+# cases of test_loop.py (tens of epochs). The cases of 300 and 500 epochs
+# are in test_loop_long.py and run on the small build with make top-loop
+# VARIANTS=long.
 include dv/top/top.mk
-VARIANTS := small
 
 ifeq ($(VARIANT),long)
 PARAMS      := N_IN=4 N_OUT=2 N_TAU=11

@@ -37,7 +37,7 @@ async def test_lock_after_lag(dut):
         run.failures.append("the reference never reached tracking")
     if not await run.irq_status() & IRQ_LOCK:
         run.failures.append("no lock interrupt")
-    compared = run.compare_pulses(locked or 0, TOLERANCE_PS)
+    compared = run.compare_pulses(locked or 0, TOLERANCE_PS, range(run.bench.n_out))
     dut._log.info(f"output pulses (epoch, error ps, model ps): "
                   f"{[(i, round(e, 2), round(m, 2)) for i, e, m in compared]}")
     if not compared:
@@ -62,7 +62,7 @@ async def test_lock_after_lead(dut):
     if ACQUISITION not in modes or TRACKING not in modes:
         run.failures.append("the model did not pass from acquisition to tracking")
     locked = locked_epoch(run.records)
-    compared = run.compare_pulses(locked or 0, TOLERANCE_PS)
+    compared = run.compare_pulses(locked or 0, TOLERANCE_PS, range(run.bench.n_out))
     dut._log.info(f"output pulses (epoch, error ps, model ps): "
                   f"{[(i, round(e, 2), round(m, 2)) for i, e, m in compared]}")
     if not compared:

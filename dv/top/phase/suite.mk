@@ -1,2 +1,1 @@
 include dv/top/top.mk
-VARIANTS := small

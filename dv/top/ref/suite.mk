@@ -1,3 +1,1 @@
 include dv/top/top.mk
-VARIANTS := small
-

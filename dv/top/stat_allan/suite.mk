@@ -1,7 +1,8 @@
 # The statistics-engine harness with the committed epoch program, so the
-# Allan and ensemble sections run together with the servo. The long variant
-# runs eight times the epochs and reaches 32 pairs up to level 9. It is not
-# part of make test and is run with make top-stat_allan VARIANTS=long.
+# Allan and ensemble sections run together with the servo, with the levels
+# of both builds. The long variant runs the small build for eight times the
+# epochs and reaches 32 pairs up to level 9. It is not part of make test and
+# is run with make top-stat_allan VARIANTS=long.
 TOPLEVEL := skd_stat_tb
 SOURCES  := rtl/alu/skd_alu.v rtl/alu/skd_alu_exec.v rtl/alu/skd_alu_mul.v \
             rtl/alu/skd_alu_regfile.v rtl/alu/skd_alu_seed.v rtl/alu/skd_alu_rom.v \
@@ -13,11 +14,15 @@ CHECKERS := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
             $(wildcard dv/checkers/skd_avar_*.sv dv/checkers/skd_ens_*.sv)
 DEFINES  := SKD_STAT_ENSEMBLE
 RANDOM_START := skd_alu skd_srv skd_avar skd_ens
-VARIANTS := small
+VARIANTS := small large
 PARAMS   := N_TAU=11
 TIMEOUT  := 1800
 
 export STAT_N_TAU := 11
+ifeq ($(VARIANT),large)
+PARAMS := N_TAU=17
+export STAT_N_TAU := 17
+endif
 ifeq ($(VARIANT),long)
 export STAT_EPOCH_SCALE := 8
 TIMEOUT := 14400
