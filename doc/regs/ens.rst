@@ -17,8 +17,10 @@ Offset  Name              Access  Reset        Fields
 0x00C   DROP_EPOCHS       RW      64           [15:0] epochs a stepped member stays dropped, shadowed
 0x010   MIN_PAIRS         RW      32           pairs at tau_0 before the measured variances are used,
                                                shadowed
-0x018   STATUS            R       0            [7:0] dropped members, [15:8] unavailable members,
-                                               [16] weight-sum error (sticky), [31:24] program status
+0x018   STATUS            R       0            [7:0] dropped members (bit j while the drop count of
+                                               member j is nonzero after the epoch's update),
+                                               [15:8] unavailable members, [16] weight-sum error
+                                               (sticky), [31:24] program status
 0x01C   WEIGHT_ERRORS     RW      0            failed weight-sum checks, a write clears it and [16]
 0x020   CHECK_SUM         R       0x4000_0000  weight sum of the last check
 0x024   PHASE_LO          R       0            x0 (A against the ensemble), 2^-32 ns, bits 31:0

@@ -57,6 +57,12 @@ removes every pair that would use its sample, in every level that sampled
 it. Because all three series use the same pairs, the hat below works on sums
 over an identical set of pairs.
 
+The tick ends the epoch whose validity word was last written, and
+INVALID_EPOCHS counts the ticks at which that word lacks any of the three
+bits. The word is clear after reset and at every tick, so the first tick
+after reset counts, and so does a tick that ends an epoch the program did not
+reach. An epoch is counted at the tick that ends it, never before.
+
 The program writes the ring of every due level in every epoch, valid or not.
 A level still open at the next tick, because the program skipped the epoch
 or did not reach it, is closed by the unit with an invalid sample, so the
@@ -87,10 +93,11 @@ Finalize
 --------
 
 In every epoch the program finalizes level 0 and the level in rotation,
-which runs 1, 2, ..., N_TAU - 1, 1, ... (one step per tick, starting at 2 at
-the first tick after reset). A finalize reads the three sums and N and
-writes the six results and N to the result words of its level. With tau in
-ns and S_s the sum of series s in ns^2 (S x 2^-32):
+which runs 1, 2, ..., N_TAU - 1, 1, ... The rotation is 1 after reset and
+steps once at every tick, so the first tick brings it to 2. A restart does
+not move it. A finalize reads the three sums and N and writes the six
+results and N to the result words of its level. With tau in ns and S_s the
+sum of series s in ns^2 (S x 2^-32):
 
   sigma^2_s(tau_k) = S_s / (2 N tau_k^2)
 
@@ -104,7 +111,8 @@ for the pair variances AG, BG and AB, and the three-cornered hat
 
 The hat is taken on the exact integer sums. A hat result at or below the
 floor, including a negative one, is replaced by the floor (host register
-FLOOR, applied at the tick). With N = 0 all six results are zero.
+FLOOR, applied at the tick). With N = 0 all six results are zero, and the
+floor is not applied.
 
 Result format
 -------------
@@ -125,7 +133,9 @@ Restart
 first tick after reset restart every level at that tick: E becomes 0, every
 level is due, all validity bits, sums, counts and results are cleared, and
 the ring pointers return to slot 0. A level k then has its first pair
-2 m_k s_k epochs after the restart.
+2 m_k s_k epochs after the restart. The level in rotation and the counters
+INVALID_EPOCHS and MISSED_EPOCHS are kept, so the finalize order runs on
+across a restart.
 
 Load/store map
 --------------
@@ -205,6 +215,20 @@ Limits
   budget. With the ensemble and the servo the whole program stays below
   3,000 cycles: 2,473 cycles in the epoch where all 17 levels are due and B
   steps (``make unit-avar``, budget run).
+
+Statistical target
+------------------
+
+Each estimate is itself a random variable. The statistical target asks
+every estimate of the synthetic white-FM and random-walk-FM runs to lie
+inside its own 95% confidence interval, taken at its equivalent degrees of
+freedom. A correct estimator misses about one estimate in twenty, so with
+three pair variances at several levels a run misses at least one estimate at
+most seeds. The target is therefore checked at the fixed seed of each run,
+and a miss fails it. A miss at which the result agrees with the float64
+model of these notes to the accuracy of the result format is a chance miss
+of the statistic, not a fault of the estimator, and is listed as a known
+miss of that seed. The estimator itself is checked against the model.
 
 Test coverage of the taus
 -------------------------

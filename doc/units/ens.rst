@@ -41,8 +41,10 @@ Epoch update
 Inputs per epoch: x_AG, x_BG and x_AB (ns) with their validity bits, the
 Allan variances of A and B at the epoch interval (level 0 of
 ``skd_avar``) with the pair count N_0 of that level, the DAC code D in force
-from this epoch's tick, and the configuration. tau_0 is the interval in ns.
-The steps run in this order.
+from this epoch's tick, and the configuration. D is the servo's D_prev, which
+the servo program sets to D_base when it clears its state after reset, so
+the first epoch has D = D_base. tau_0 is the interval in ns. The steps run in
+this order.
 
 #. Feed-forward. f_A and f_AG gain g (D - D_last) tau_0, where g is the EFC
    gain per DAC LSB (fractional frequency) and D_last is the code of the
@@ -53,7 +55,9 @@ The steps run in this order.
    X_B,last is known. Then dX_B = X_B - X_B,last with X_B = -x_AB. The
    prediction terms are g_A = f_A and g_B = f_B - dX_B.
 #. Variances. When N_0 >= max(MIN_PAIRS, 1), sigma^2_j is the level-0 result
-   of member j. Otherwise it is DEFAULT_AVAR_j. V_j = sigma^2_j tau_0^2.
+   of member j. Otherwise it is DEFAULT_AVAR_j. V_j = sigma^2_j tau_0^2,
+   truncated to its LSB of 2^-48 ns^2, raised to one LSB when the product is
+   smaller, and saturated at 2^15 ns^2.
 #. Active members. Member j is active when it is available and its drop
    count is zero. A is always available.
 #. Weights, from the active set (below).
@@ -65,7 +69,9 @@ The steps run in this order.
    - While GNSS decides (x_AG and x_BG valid now, and both GNSS readings
      of the last epoch valid), the innovations are
      eta_j = (x_jG - x_jG,last) - f_jG, and only the member with the larger
-     abs(eta_j) is dropped (A on a tie).
+     abs(eta_j) is dropped (A on a tie), whether it was a candidate or not.
+     With two members both e_j come from the one difference g_A - g_B, so
+     the test tells only that a member stepped, and GNSS tells which.
    - Otherwise every candidate is dropped.
 
    A dropped member gets the drop count DROP_EPOCHS and is inactive from
@@ -74,7 +80,7 @@ The steps run in this order.
    2^30. With none, the ensemble coasts on A's prediction, dx0 = f_A. Then
    x0 += dx0.
 #. Frequencies. Member j uses the shift K = KR while its drop count is
-   nonzero (re-estimation) and KF otherwise.
+   nonzero (re-estimation) and KF otherwise, for f_j and f_jG alike.
 
    - f_A += (dx0 - f_A) / 2^K
    - f_B += (dX_B + dx0 - f_B) / 2^K, when B is available
@@ -95,10 +101,12 @@ With n active members and their variances V_j:
 #. Raw weights w_j = floor(2^30 (1/V_j) / sum_i (1/V_i)) over the active
    members, and 0 for the others. The program computes them to within 2 LSB,
    and never above this sum.
-#. Cap c = max(CAP, ceil(2^30 / n)). A weight above c is set to c, and its
-   excess is shared among the other active members in proportion to their
-   weights, repeated until no weight is above c. With two members the other
-   one takes 2^30 - c.
+#. Cap c = max(CAP, ceil(2^30 / n)). The weights above c are set to c in
+   member order, and each excess is shared among the active members not yet
+   capped, member i getting floor(excess w_i / W), where W is the sum of
+   their weights (floor(excess / count) each when W is 0). This repeats
+   until no weight is above c. With two members the other one takes
+   2^30 - c.
 #. Remainder R = 2^30 - sum w_j. The largest weight still below c (the
    lowest index on a tie) gets min(R, c - w_j), and so on until R = 0.
 

@@ -44,7 +44,9 @@ the proportional term P by mode:
   [-2^31, 2^31 - 1] fine units, v = u / (2^16 I), P = v / 2^(m-1) and
   F' = F + v / 2^(2m).
 - Holdover: P = 0 and F' = F + a.
-- Otherwise (acquisition, slewing, no valid e_T): P = 0 and F' = F.
+- Otherwise (acquisition, slewing, no valid e_T): P = 0 and F' = F. This
+  includes tracking with no valid e_T, such as a missing pulse before the
+  reference enters holdover.
 
 Then, in every mode:
 
@@ -63,8 +65,12 @@ so both take effect together.
 In the fixed-point program, v is formed as u times the reciprocal of I and
 the DAC quotient as -F' times the reciprocal of g (both from the ``recip``
 routine, relative error below 2^-30), and the divisions by powers of two
-round toward minus infinity. A verifier's float64 model that follows the
-equations above tracks the program within a few fs over the unit tests.
+round toward minus infinity. The program's F may therefore differ from the
+float64 value of the equations above by 5 fs of time per interval, that is
+5e-6 / I as a fraction. Where -F'/g lies that close to an integer, within
+5e-6 / (I g), either DAC code conforms, and ``loop_rate`` must then follow
+the code taken. Otherwise the DAC code is exact, and ``loop_rate`` lies
+within 2 LSB of the float64 value.
 
 While the ensemble is A alone (the program's fallback), f_A = g (D_prev -
 D_base), so f = g (D - D_base) and the rate carries only P and the part of F
@@ -96,7 +102,9 @@ offset, once per request:
   is low, no request was made in the last two epochs and abs(e) is above
   ``ACQ_THRESHOLD``. The two skipped epochs are needed because the pulse of
   the first epoch after a request was measured before the correction took
-  effect.
+  effect. They are counted in epochs of any mode, so a request in the last
+  epoch of acquisition also blocks a return to acquisition in the next two
+  epochs.
 - e < 0 (ToD lags): ``loop_step_valid`` pulses with ``loop_step_amount`` =
   -e. The amount is below one second, so its nanosecond field is -e / 2^16
   and its fraction field is the low 16 bits of -e.
@@ -178,6 +186,8 @@ word     name         acc.  content
 Reads of other words and of the write-only words return zero. The state
 words are RAM and hold no defined value after reset. LOOP bit 20 is cleared
 by reset, and the program then clears its state before it reads any input.
+Every state word is set to zero except D_prev (0x141), which is set to
+D_base, the code of the first frame after reset.
 
 Program state words used by the program:
 

@@ -1,10 +1,11 @@
 import cocotb
 from cocotb.triggers import Event
 
+from allan import AllanEstimator
 from axil import RESP_OKAY, RESP_SLVERR, TransferAborted
 from testbench import reset
 from tod import TimeOfDay
-from top_bench import CSR, DNL, ENS, GREF, LBK, SRV, TOD, TopBench
+from top_bench import AVAR, CSR, DNL, ENS, GREF, LBK, SRV, TOD, TopBench
 
 INTERVAL_CYCLES = 4800
 FINE_PER_S = 10**9 * 65_536
@@ -287,3 +288,46 @@ async def test_interrupt_set_and_clear_same_cycle(dut):
             failures.append("no clear landed in the cycle of the event")
     assert not failures, "\n".join(failures)
 
+
+@cocotb.test()
+async def test_allan_rotation_and_counts_across_restart(dut):
+    # Without GNSS and B every epoch is invalid, so every level keeps N = 0.
+    # The level in rotation starts at 1, steps at every tick and runs on
+    # across a host restart. INVALID_EPOCHS counts the first tick after
+    # reset, and the results of a level finalized with N = 0 read zero.
+    bench = TopBench(dut, seed=96, watchdog=30 * INTERVAL_CYCLES)
+    await bench.reset()
+    model = AllanEstimator(bench.n_tau)
+    epochs = bench.n_tau + 4
+    restart_after = 5
+    failures = []
+    status = await bench.read(AVAR + 0x004)
+    if status != 1:
+        failures.append(f"STATUS {status:#x} after reset, model 0x1")
+    for epoch in range(1, epochs + 1):
+        restarting = model.pending_restart
+        levels_due = model.epoch(0, 0, 0, 0)
+        await bench.cycles.fall(epoch * INTERVAL_CYCLES + 3000)
+        expected = (model.rotation | max(levels_due) << 8 | int(restarting) << 17)
+        status = await bench.read(AVAR + 0x004)
+        if status != expected:
+            failures.append(f"epoch {epoch}: STATUS {status:#x}, model {expected:#x}")
+        due = await bench.read(AVAR + 0x018)
+        if due != sum(1 << level for level in levels_due):
+            failures.append(f"epoch {epoch}: DUE {due:#x}, model levels {levels_due}")
+        counts = (await bench.read(AVAR + 0x010), await bench.read(AVAR + 0x014))
+        if counts != (model.invalid, model.missed):
+            failures.append(f"epoch {epoch}: INVALID_EPOCHS and MISSED_EPOCHS {counts}, "
+                            f"model {(model.invalid, model.missed)}")
+        for level in sorted({0, model.rotation}):
+            words = [await bench.read(AVAR + 0x100 + 32 * level + 4 * word) for word in range(8)]
+            if any(words):
+                failures.append(f"epoch {epoch}: level {level} finalized with N = 0 reads "
+                                f"{[hex(word) for word in words]}")
+        if epoch == restart_after:
+            await bench.write(AVAR + 0x000, 1)
+            model.restart()
+            pending = (await bench.read(AVAR + 0x000), await bench.read(AVAR + 0x004) >> 16 & 1)
+            if pending != (1, 1):
+                failures.append(f"restart requested: CONTROL and STATUS[16] {pending}")
+    assert not failures, "\n".join(failures[:20])
