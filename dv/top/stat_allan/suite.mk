@@ -1,8 +1,8 @@
 # The statistics-engine harness with the committed epoch program, so the
 # Allan and ensemble sections run together with the servo, with the levels
-# of both builds. The long variant runs the small build for eight times the
-# epochs and reaches 32 pairs up to level 9. It is not part of make test and
-# is run with make top-stat_allan VARIANTS=long.
+# of both builds. The long variants run eight times the epochs and reach 32
+# pairs up to level 9. They are not part of make test and are run with make
+# top-stat_allan VARIANTS=long (small build) or VARIANTS=long-large.
 TOPLEVEL := skd_stat_tb
 SOURCES  := rtl/alu/skd_alu.v rtl/alu/skd_alu_exec.v rtl/alu/skd_alu_mul.v \
             rtl/alu/skd_alu_regfile.v rtl/alu/skd_alu_seed.v rtl/alu/skd_alu_rom.v \
@@ -19,11 +19,11 @@ PARAMS   := N_TAU=11
 TIMEOUT  := 1800
 
 export STAT_N_TAU := 11
-ifeq ($(VARIANT),large)
+ifneq ($(filter large long-large,$(VARIANT)),)
 PARAMS := N_TAU=17
 export STAT_N_TAU := 17
 endif
-ifeq ($(VARIANT),long)
+ifneq ($(filter long long-large,$(VARIANT)),)
 export STAT_EPOCH_SCALE := 8
 TIMEOUT := 14400
 endif
