@@ -66,11 +66,12 @@ In the fixed-point program, v is formed as u times the reciprocal of I and
 the DAC quotient as -F' times the reciprocal of g (both from the ``recip``
 routine, relative error below 2^-30), and the divisions by powers of two
 round toward minus infinity. The program's F may therefore differ from the
-float64 value of the equations above by 5 fs of time per interval, that is
-5e-6 / I as a fraction. Where -F'/g lies that close to an integer, within
-5e-6 / (I g), either DAC code conforms, and ``loop_rate`` must then follow
-the code taken. Otherwise the DAC code is exact, and ``loop_rate`` lies
-within 2 LSB of the float64 value.
+float64 value of the equations above by up to 5 fs of time per interval,
+that is 5e-6 / I as a fraction. Where -F'/g lies that close to an integer,
+within 5e-6 / (I g), either DAC code conforms, and ``loop_rate`` must then
+follow the code taken. Otherwise the DAC code is the float64 one. In both
+cases ``loop_rate`` lies within 2 LSB (2^-47) of the float64 value for the
+code sent.
 
 While the ensemble is A alone (the program's fallback), f_A = g (D_prev -
 D_base), so f = g (D - D_base) and the rate carries only P and the part of F
