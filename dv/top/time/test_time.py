@@ -234,3 +234,40 @@ async def test_interval_refused(dut):
         if await bench.read(INTERVAL) != 10:
             failures.append(f"interval {value} kept")
     assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def test_pulses_follow_rate(dut):
+    # A rate of 2^-18 moves the time of day by about 38 ps an interval
+    # against A. Every output must pulse where the steered time reaches its
+    # target, cycle and fine code alike.
+    bench = TopBench(dut, watchdog=200_000)
+    await bench.reset()
+    model = TimeOfDay()
+    applied = await host_step(bench, model, UTC_SECONDS, 99_996, 0)
+    await bench.cycles.fall(applied + 20)
+    rate = 1 << 30
+    await bench.write(TOD + 0x038, rate)
+    model.set_rate(applied + INTERVAL_CYCLES, rate)
+    clock = OscillatorA()
+    monitor = PulseMonitor(dut, bench.cycles, clock, bench.n_out).start()
+    fractions = [0x0001, 0x4000, 0x8000, 0xFFFF, 0x2222, 0xC000, 0xE000, 0x0800][: bench.n_out]
+    starts = []
+    for k, fraction in enumerate(fractions):
+        await bench.write(output(k, 0x00), 10_000)
+        await bench.write(output(k, 0x08), fraction)
+        await bench.write(output(k, 0x10), 1)
+        starts.append(bench.cycles.now())
+    await bench.cycles.wait(5 * INTERVAL_CYCLES)
+    failures = []
+    for k, fraction in enumerate(fractions):
+        pulses = monitor.pulses[k]
+        if len(pulses) < 3:
+            failures.append(f"output {k}: {len(pulses)} pulses")
+        for index, (cycle, code, _) in enumerate(pulses):
+            target = (UTC_SECONDS + 1) * FINE_PER_S + fraction + index * 10_000 * FINE_PER_NS
+            expected = model.pulse(target, starts[k])
+            if (cycle, code) != expected:
+                failures.append(f"output {k} pulse {index}: cycle {cycle} code {code}, "
+                                f"model {expected}")
+    assert not failures, "\n".join(failures)
