@@ -62,11 +62,15 @@ class LoopModel:
         steer = (steer_old * DAC_LAG + steer_new * (CYCLES - DAC_LAG)) / CYCLES
         rate = (rate_old * RATE_LAG + rate_new * (CYCLES - RATE_LAG)) / CYCLES * 2.0 ** -48
         frequency_a = self.a_offset + steer
+        # A slew starts RATE_LAG cycles after its tick and then runs on
+        # across the ticks until it is done.
+        slew_cycles = CYCLES
         if slew:
             self.slew_left = slew
+            slew_cycles = CYCLES - RATE_LAG
         slewed = 0.0
         if self.slew_left:
-            room = self.bound_ns * (CYCLES - RATE_LAG)
+            room = self.bound_ns * slew_cycles
             slewed = math.copysign(min(abs(self.slew_left), room), self.slew_left)
             self.slew_left -= slewed
         self.phase_a += INTERVAL_NS * frequency_a
