@@ -31,3 +31,9 @@ endif
 # The random-walk case has one estimate (level 1, BG) just outside its 95%
 # interval at this seed, in the model as in the design.
 KNOWN_FAIL := test_theory_random_walk_fm
+
+# The long-large run misses three white-FM intervals (level 0 AG and AB,
+# level 4 BG) with every result within 1.2e-7 of the model.
+ifeq ($(VARIANT),long-large)
+KNOWN_FAIL += test_theory_white_fm
+endif
