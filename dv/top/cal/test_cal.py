@@ -65,7 +65,8 @@ async def test_table_load_swap_and_fine_time(dut):
         rms, worst = float(np.sqrt(np.mean(errors ** 2))), float(abs(errors).max())
         widest = stamp.interpolators[channel].widest_ps
         dut._log.info(f"{summary}; channel {channel} calibrated error {rms:.2f} ps rms, "
-                      f"{worst:.2f} ps max, widest bin {widest:.2f} ps ({worst / widest:.2f} of it)")
+                      f"{worst:.2f} ps max, widest bin {widest:.2f} ps "
+                      f"({worst / widest:.2f} of it)")
         if rms > TARGET_RMS_PS or worst > TARGET_MAX_BINS * widest:
             failures.append(f"channel {channel}: calibrated error {rms:.2f} ps rms, "
                             f"{worst:.2f} ps max")
