@@ -57,11 +57,11 @@ removes every pair that would use its sample, in every level that sampled
 it. Because all three series use the same pairs, the hat below works on sums
 over an identical set of pairs.
 
-The tick ends the epoch whose validity word was last written, and
-INVALID_EPOCHS counts the ticks at which that word lacks any of the three
-bits. The word is clear after reset and at every tick, so the first tick
-after reset counts, and so does a tick that ends an epoch the program did not
-reach. An epoch is counted at the tick that ends it, never before.
+Each tick ends an epoch, and INVALID_EPOCHS counts the ticks at which that
+epoch's validity word lacks any of the three bits. The word is cleared by
+reset and at every tick, so the first tick after reset counts, and so does
+the tick that ends an epoch the program did not reach. An epoch is counted
+at the tick that ends it, never before.
 
 The program writes the ring of every due level in every epoch, valid or not.
 A level still open at the next tick, because the program skipped the epoch
