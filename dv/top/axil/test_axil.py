@@ -1,10 +1,11 @@
 import cocotb
 from cocotb.triggers import Event
 
+from allan import AllanEstimator
 from axil import RESP_OKAY, RESP_SLVERR, TransferAborted
 from testbench import reset
 from tod import TimeOfDay
-from top_bench import CSR, DNL, ENS, GREF, LBK, SRV, TOD, TopBench
+from top_bench import AVAR, CSR, DNL, ENS, GREF, LBK, SRV, TOD, TopBench
 
 INTERVAL_CYCLES = 4800
 FINE_PER_S = 10**9 * 65_536
@@ -34,7 +35,15 @@ def plain_registers(bench):
         registers[LBK + 0x080 + 4 * channel] = (0xFFFFFF, 0)
         registers[LBK + 0x100 + 4 * channel] = (0xFFFFFFFF, 0)
         registers[LBK + 0x180 + 4 * channel] = (0xFFFFFFFF, 0)
+    for output in range(bench.n_out):
+        registers[TOD + 0x104 + 32 * output] = (0x1FFFFFFF, 0)
+        registers[TOD + 0x108 + 32 * output] = (0xFFFF, 0)
     return registers
+
+
+def unmapped_addresses(bench):
+    # The output block after the last one is outside the build.
+    return [0x2C00, 0x7FFC, 0xFC00, CSR + 0x1C, SRV + 0x4C, TOD + 0x104 + 32 * bench.n_out]
 
 
 class RegisterModel:
@@ -50,6 +59,7 @@ async def traffic(bench, model, count, failures, stop=None):
     # Random reads and writes, one of each in flight at once.
     rng = bench.rng
     addresses = sorted(model.registers)
+    unmapped = unmapped_addresses(bench)
     pending_write = {}
 
     async def writer():
@@ -78,7 +88,7 @@ async def traffic(bench, model, count, failures, stop=None):
     async def read_all():
         for _ in range(count):
             if rng.random() < 0.1:
-                address = rng.choice([0x2C00, 0x7FFC, 0xFC00, CSR + 0x1C, SRV + 0x4C])
+                address = rng.choice(unmapped)
                 data, response = await bench.host.read(address)
                 if response != RESP_SLVERR:
                     failures.append(f"unmapped {address:#06x}: response {response}")
@@ -277,3 +287,47 @@ async def test_interrupt_set_and_clear_same_cycle(dut):
         if not same_cycle:
             failures.append("no clear landed in the cycle of the event")
     assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def test_allan_rotation_and_counts_across_restart(dut):
+    # Without GNSS and B every epoch is invalid, so every level keeps N = 0.
+    # The level in rotation starts at 1, steps at every tick and runs on
+    # across a host restart. INVALID_EPOCHS counts the first tick after
+    # reset, and the results of a level finalized with N = 0 read zero.
+    bench = TopBench(dut, seed=96, watchdog=30 * INTERVAL_CYCLES)
+    await bench.reset()
+    model = AllanEstimator(bench.n_tau)
+    epochs = bench.n_tau + 4
+    restart_after = 5
+    failures = []
+    status = await bench.read(AVAR + 0x004)
+    if status != 1:
+        failures.append(f"STATUS {status:#x} after reset, model 0x1")
+    for epoch in range(1, epochs + 1):
+        restarting = model.pending_restart
+        levels_due = model.epoch(0, 0, 0, 0)
+        await bench.cycles.fall(epoch * INTERVAL_CYCLES + 3000)
+        expected = (model.rotation | max(levels_due) << 8 | int(restarting) << 17)
+        status = await bench.read(AVAR + 0x004)
+        if status != expected:
+            failures.append(f"epoch {epoch}: STATUS {status:#x}, model {expected:#x}")
+        due = await bench.read(AVAR + 0x018)
+        if due != sum(1 << level for level in levels_due):
+            failures.append(f"epoch {epoch}: DUE {due:#x}, model levels {levels_due}")
+        counts = (await bench.read(AVAR + 0x010), await bench.read(AVAR + 0x014))
+        if counts != (model.invalid, model.missed):
+            failures.append(f"epoch {epoch}: INVALID_EPOCHS and MISSED_EPOCHS {counts}, "
+                            f"model {(model.invalid, model.missed)}")
+        for level in sorted({0, model.rotation}):
+            words = [await bench.read(AVAR + 0x100 + 32 * level + 4 * word) for word in range(8)]
+            if any(words):
+                failures.append(f"epoch {epoch}: level {level} finalized with N = 0 reads "
+                                f"{[hex(word) for word in words]}")
+        if epoch == restart_after:
+            await bench.write(AVAR + 0x000, 1)
+            model.restart()
+            pending = (await bench.read(AVAR + 0x000), await bench.read(AVAR + 0x004) >> 16 & 1)
+            if pending != (1, 1):
+                failures.append(f"restart requested: CONTROL and STATUS[16] {pending}")
+    assert not failures, "\n".join(failures[:20])

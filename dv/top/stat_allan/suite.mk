@@ -1,7 +1,8 @@
 # The statistics-engine harness with the committed epoch program, so the
-# Allan and ensemble sections run together with the servo. The long variant
-# runs eight times the epochs and reaches 32 pairs up to level 9. It is not
-# part of make test and is run with make top-stat_allan VARIANTS=long.
+# Allan and ensemble sections run together with the servo, with the levels
+# of both builds. The long variants run eight times the epochs and reach 32
+# pairs up to level 9. They are not part of make test and are run with make
+# top-stat_allan VARIANTS=long (small build) or VARIANTS=long-large.
 TOPLEVEL := skd_stat_tb
 SOURCES  := rtl/alu/skd_alu.v rtl/alu/skd_alu_exec.v rtl/alu/skd_alu_mul.v \
             rtl/alu/skd_alu_regfile.v rtl/alu/skd_alu_seed.v rtl/alu/skd_alu_rom.v \
@@ -13,12 +14,16 @@ CHECKERS := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
             $(wildcard dv/checkers/skd_avar_*.sv dv/checkers/skd_ens_*.sv)
 DEFINES  := SKD_STAT_ENSEMBLE
 RANDOM_START := skd_alu skd_srv skd_avar skd_ens
-VARIANTS := small
+VARIANTS := small large
 PARAMS   := N_TAU=11
 TIMEOUT  := 1800
 
 export STAT_N_TAU := 11
-ifeq ($(VARIANT),long)
+ifneq ($(filter large long-large,$(VARIANT)),)
+PARAMS := N_TAU=17
+export STAT_N_TAU := 17
+endif
+ifneq ($(filter long long-large,$(VARIANT)),)
 export STAT_EPOCH_SCALE := 8
 TIMEOUT := 14400
 endif
@@ -27,9 +32,9 @@ endif
 # interval at this seed, in the model as in the design.
 KNOWN_FAIL := test_theory_random_walk_fm
 
-# At eight times the epochs the white-FM case has three estimates just
-# outside their 95% intervals (two at level 0, one at level 4).
-ifeq ($(VARIANT),long)
+# The long runs of both builds miss the white-FM intervals of level 0 (AG
+# and AB) and level 4 (BG), with every result within 1.2e-7 of the model.
+ifneq ($(filter long long-large,$(VARIANT)),)
 KNOWN_FAIL += test_theory_white_fm
 endif
 
