@@ -185,14 +185,30 @@ module skd_lbk_sched #(
   // The phase count holds (coarse_count - 1 - C_b) mod 48 once it has
   // settled. It starts from the unreduced age of B's record and sheds 48 per
   // cycle until it is below 48, which takes a few cycles at most.
-  reg                b_seen_reg;
-  reg  [ FINE_W-1:0] b_fine_reg;
-  reg  [PHASE_W-1:0] phase_reg;
-  reg                phase_known_reg;
-  wire [ WORD_W-1:0] b_age;
-  wire               phase_settled;
+  localparam AGE_HIGH_W = WORD_W - PHASE_W;
 
-  assign b_age = coarse_count - bedge_coarse;
+  reg                   b_seen_reg;
+  reg  [    FINE_W-1:0] b_fine_reg;
+  reg  [   PHASE_W-1:0] phase_reg;
+  reg                   phase_known_reg;
+  wire [     PHASE_W:0] age_low;
+  wire [AGE_HIGH_W-1:0] coarse_high;
+  wire [AGE_HIGH_W-1:0] bedge_high_inverted;
+  wire                  age_known;
+  wire                  phase_settled;
+
+  // The age of B's record is split at PHASE_W. The low part is the phase,
+  // and the record is recent when the high part, less the borrow of the low
+  // part, is zero. That zero test is made without a carry chain, because a
+  // 32-bit subtract and compare misses the cycle: a + b + c is zero exactly
+  // when every bit of a ^ b equals the carry that a zero sum needs there,
+  // which is c at bit 0 and (a | b) of the bit below elsewhere.
+  assign age_low = {1'b0, coarse_count[PHASE_W-1:0]} - {1'b0, bedge_coarse[PHASE_W-1:0]};
+  assign coarse_high = coarse_count[WORD_W-1:PHASE_W];
+  assign bedge_high_inverted = ~bedge_coarse[WORD_W-1:PHASE_W];
+  assign age_known = (coarse_high ^ bedge_high_inverted) == {
+    coarse_high[AGE_HIGH_W-2:0] | bedge_high_inverted[AGE_HIGH_W-2:0], ~age_low[PHASE_W]
+  };
   assign phase_settled = phase_known_reg && phase_reg < {{(PHASE_W - 6) {1'b0}}, B_SPACING};
 
   always @(posedge clk) begin
@@ -205,8 +221,8 @@ module skd_lbk_sched #(
       if (bedge_valid && accept) begin
         b_seen_reg      <= 1'b1;
         b_fine_reg      <= bedge_fine;
-        phase_reg       <= b_age[PHASE_W-1:0];
-        phase_known_reg <= b_age[WORD_W-1:PHASE_W] == {(WORD_W - PHASE_W) {1'b0}};
+        phase_reg       <= age_low[PHASE_W-1:0];
+        phase_known_reg <= age_known;
       end else begin
         if (tick) begin
           b_seen_reg <= 1'b0;
@@ -614,7 +630,9 @@ module skd_lbk_sched #(
   // L_meas = (C_record - C_inject) x P_f - fine_record - (offset + D_path),
   // which is the record's raw fine time less the injection time and path.
   reg  [       3:0] measure_step_reg;
-  reg  [WORD_W-1:0] delta_reg;
+  reg  [HALF_W-1:0] delta_low_reg;
+  reg               delta_borrow_reg;
+  reg  [HALF_W-1:0] delta_high_reg;  // before the borrow from the low half
   reg  [FINE_W-1:0] record_fine_reg;
   reg  [      26:0] delta_product_reg;
   reg               delta_ok_reg;
@@ -684,14 +702,20 @@ module skd_lbk_sched #(
       record_coarse_reg <= decision_coarse;
       record_fine_reg   <= decision_fine;
     end
+    // The coarse difference is taken as two 16-bit halves, and the borrow
+    // between them is applied in the next step as part of the range test,
+    // because a 32-bit subtract misses the cycle.
     case (measure_step_reg)
       4'd1: begin
-        delta_reg        <= record_coarse_reg - inject_coarse_reg;
+        {delta_borrow_reg, delta_low_reg} <= {1'b0, record_coarse_reg[HALF_W-1:0]} -
+            {1'b0, inject_coarse_reg[HALF_W-1:0]};
+        delta_high_reg <= record_coarse_reg[WORD_W-1:HALF_W] - inject_coarse_reg[WORD_W-1:HALF_W];
         offset_total_reg <= {8'd0, record_fine_reg} + {1'b0, open_path_offset_reg};
       end
       4'd2: begin
-        delta_product_reg <= delta_reg[QUOTIENT_W-1:0] * PERIOD_FINE;
-        delta_ok_reg      <= delta_reg[WORD_W-1:QUOTIENT_W] == {(WORD_W - QUOTIENT_W) {1'b0}};
+        delta_product_reg <= delta_low_reg[QUOTIENT_W-1:0] * PERIOD_FINE;
+        delta_ok_reg <= delta_low_reg[HALF_W-1:QUOTIENT_W] == {(HALF_W - QUOTIENT_W) {1'b0}} &&
+            delta_high_reg == {{(HALF_W - 1) {1'b0}}, delta_borrow_reg};
       end
       4'd3: measure_reg <= {5'd0, delta_product_reg} - {6'd0, offset_total_reg};
       default: begin
