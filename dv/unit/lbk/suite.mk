@@ -2,6 +2,7 @@ TOPLEVEL := skd_lbk
 SOURCES  := rtl/lbk/skd_lbk.v rtl/lbk/skd_lbk_corr.v rtl/lbk/skd_lbk_regs.v \
             rtl/lbk/skd_lbk_sched.v rtl/lbk/skd_lbk_track.v
 CHECKERS := dv/checkers/skd_lbk_checker.sv dv/checkers/skd_lbk_bind.sv
+TEST_MODULE := test_lbk,test_lbk_range
 VARIANTS := large small
 
 ifeq ($(VARIANT),large)

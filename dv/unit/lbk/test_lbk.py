@@ -279,10 +279,11 @@ class Bench:
             await self.run(1)
 
 
-async def start(dut, seed=1, time_base=0, watchdog=400000):
+async def start(dut, seed=1, time_base=0, watchdog=400000, first_cycle=0):
     start_watchdog(dut.clk, watchdog)
     start_clock(dut.clk)
     bench = Bench(dut, seed=seed, time_base=time_base)
+    bench.cycle = first_cycle
     for name in INPUTS:
         getattr(dut, name).value = 0
     dut.rst.value = 1
