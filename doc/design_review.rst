@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed before any design work by reviewers who had no part in
 it and who worked concrete cases through it. A second review of the plan
-added the cases S1 to S6. Each row gives the failing case, its severity, the
-fix that the design carries, and the test or run that covers it.
+added the cases S1 to S6, and the move of the reorder payload into a RAM was
+reviewed the same way (P1 to P3). Each row gives the failing case, its
+severity, the fix that the design carries, and the test or run that covers
+it.
 
 First review
 ------------
@@ -28,8 +30,8 @@ First review
        corrected time and releases on a watermark. Channel latencies may
        spread over at most 16 coarse periods.
      - ``unit-tsc`` same_and_adjacent_periods; ``top-stamp``
-       test_same_and_adjacent_periods_unequal_latency; proof
-       ``formal/tsc/reorder.sby``
+       test_same_and_adjacent_periods_unequal_latency; proofs
+       ``formal/tsc/reorder.sby`` and ``formal/tsc/reorder_generation.sby``
    * - R2
      - After reset the host steps the time by about 1.8e9 s to reach UTC and
        the grid is left behind, so a tick fires every cycle. An interval
@@ -84,8 +86,9 @@ First review
        members weigh 0 and the remainder goes to the largest weight below
        its cap. While GNSS is valid the A-GNSS and B-GNSS innovations decide
        which member stepped.
-     - ``unit-ens`` step_in_b_with_cap; ``top-stat_ensemble``
-       test_cap_b_step; ``top-loop`` test_b_step_with_cap
+     - ``unit-ens`` step_in_b_with_cap, step_in_b_at_reset_floor,
+       noise_at_reset_floor; ``top-stat_ensemble`` test_cap_b_step;
+       ``top-loop`` test_b_step_with_cap
    * - R7
      - B's channel armed only from the tick to its first edge drops
        loopback returns or takes them as B's edge. While B's channel
@@ -217,3 +220,53 @@ Second review
        three sample times.
      - ``unit-avar`` invalid_sample_blocks_three_pairs,
        invalid_epoch_excluded
+
+Reorder payload in RAM
+----------------------
+
+The cells of the reorder buffer keep only the sort key, the gate flags and a
+slot number, and the records wait in a RAM. A review of this change by
+reading found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1
+     - A record arrives at a full buffer in a natural or forced pop cycle and
+       needs the slot that is released in that cycle. Passing it straight
+       over reads and writes one address on one edge, which gives X from the
+       wrapper and the macro model. Without it the arrival takes a live
+       slot, so one record leaves twice and another is lost.
+     - high
+     - The payload RAM and the free list hold DEPTH + 2 slots. A released
+       slot is read in the cycle after its pop and is free one cycle later,
+       so cells and read stage never hold every slot.
+     - ``unit-tsc`` full_arrival_at_pop; slot checker; proof
+       ``formal/tsc/slots.sby``
+   * - P2
+     - The first record is placed three cycles after reset, long before a
+       list of every slot could be loaded. A reset that clears only the
+       list's pointers over its old contents hands out slots twice.
+     - high
+     - A counter hands out fresh slots from reset until each has been used
+       once, and the FIFO holds only freed slots. Reset clears counter, FIFO
+       and cells together.
+     - ``unit-tsc`` first_arrival_after_reset, reset_then_full,
+       reset_in_traffic; proof ``formal/tsc/slots.sby`` (reset in any
+       cycle)
+   * - P3
+     - The shared FIFO wraps its pointers and raises full at 2^ADDR_W, so a
+       free list of 114 slots leaks a slot and reads X about 200 cycles into
+       traffic at full load.
+     - high
+     - The list holds 128 entries, and the shared FIFO stops elaboration at
+       a depth that is not a power of two of at least 2. The 72-entry group
+       FIFO is built from FIFOs of 16 and 64.
+     - ``make lint``, ``make elab``; slot checker; ``unit-tsc``
+       group_backlog
