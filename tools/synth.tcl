@@ -79,7 +79,12 @@ set_memory_limit [setting SYNTH_MEMORY_BITS 4096]
 link_design $top
 read_sdc [setting SYNTH_SDC]
 
-synthesize -effort [setting SYNTH_EFFORT medium]
+# The inner stages guide the equivalence check of the layout.
+set synth_options [list -effort [setting SYNTH_EFFORT medium]]
+if {[setting SYNTH_STAGES none] ne "none"} {
+    lappend synth_options -stages [setting SYNTH_STAGES]
+}
+synthesize {*}$synth_options
 write_netlist $out_dir/$top.v
 
 # REPORTS
