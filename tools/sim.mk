@@ -1,4 +1,5 @@
 POPPY     ?= poppy
+POPPY_FLAGS ?=
 VERILATOR ?= verilator
 TIMESCALE := 1ns/1ps
 
@@ -35,7 +36,7 @@ sim-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
 	@echo "$(RUN_NAME): simulating"
 	@$(COCOTB_ENV) timeout $(TIMEOUT) $(POPPY) sim --timescale $(TIMESCALE) \
-	    --top $(TOPLEVEL) $(SIM_SOURCES) --seed $(SEED) \
+	    --top $(TOPLEVEL) $(SIM_SOURCES) --seed $(SEED) $(POPPY_FLAGS) \
 	    $(if $(strip $(RANDOM_START)),--two-state=random:$(SEED) \
 	        $(addprefix --two-state-module ,$(RANDOM_START))) \
 	    -vpi $$(cocotb-config --lib-name-path vpi icarus) \
