@@ -68,9 +68,10 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 
 # EQUIVALENCE
 # The routed netlist against a reference written from the RTL, with the
-# macros compared at their pins and the synthesis stages as hints. eqcheck
-# runs in the folder of the job with its inputs one folder below, and only
-# exit 0 is a proof.
+# macros compared at their pins and the synthesis stages as hints. Both
+# start from the reset, because registers without one (data paths) may
+# power up in states that the RTL never reaches. eqcheck runs in the folder
+# of the job with its inputs one folder below, and only exit 0 is a proof.
 PNR_EQ_LIBS = $(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
 space := $(subst ,, )
 comma := ,
@@ -98,6 +99,8 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "reset: {rst: 1}"; \
+	  echo "reset_cycles: 1"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "budget_wall_s: $(PNR_EQ_WALL)"; } > $(PNR_DIR)/$*/eq/job.yaml; \

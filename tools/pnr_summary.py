@@ -53,7 +53,11 @@ def unit_row(folder, unit):
     for stage, rc_file in (("synthesis", base / "synth" / "synth.rc"), ("layout", flow / "flow.rc")):
         rc = read(rc_file).strip()
         if rc != "0":
-            raise Missing(f"{stage} exited {rc}")
+            route_log = logs / "5_2_route.log"
+            counts = re.findall(r"Number of violations = (\d+)", route_log.read_text()) \
+                if route_log.is_file() else []
+            after = f", the router left {counts[-1]} violations" if counts else ""
+            raise Missing(f"{stage} exited {rc}{after}")
 
     report_path = reports / "skd_layout.rpt"
     sections = sections_of(read(report_path), report_path)
@@ -76,10 +80,14 @@ def unit_row(folder, unit):
     if int(counts[-1]) != row["drc"]:
         raise Missing(f"5_route_drc.rpt lists {row['drc']} violations, the log {counts[-1]}")
 
-    eq_rc = read(base / "eq" / "eq.rc").strip()
-    row["eq"] = {"0": "proved", "1": "differs", "2": "no answer"}.get(eq_rc, f"exit {eq_rc}")
-    row["seconds"] = sum(int(read(path).strip()) for path in (
-        base / "synth" / "synth.seconds", flow / "flow.seconds", base / "eq" / "eq.seconds"))
+    # A proof that did not run is a miss, but the layout's figures stand.
+    eq_rc_file = base / "eq" / "eq.rc"
+    eq_rc = eq_rc_file.read_text().strip() if eq_rc_file.is_file() else None
+    row["eq"] = {None: "not run", "0": "proved", "1": "differs", "2": "no answer"}.get(eq_rc, f"exit {eq_rc}")
+    timed = [base / "synth" / "synth.seconds", flow / "flow.seconds"]
+    if eq_rc is not None:
+        timed.append(base / "eq" / "eq.seconds")
+    row["seconds"] = sum(int(read(path).strip()) for path in timed)
 
     misses = []
     for name in TIMING:
