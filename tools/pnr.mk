@@ -70,7 +70,9 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 # The routed netlist against a reference written from the RTL, with the
 # macros compared at their pins and the synthesis stages as hints. Both
 # start from the reset, because registers without one (data paths) may
-# power up in states that the RTL never reaches. eqcheck runs in the folder
+# power up in states that the RTL never reaches. An x of the RTL (a read
+# past the end of an array, for one) may take any value in the netlist, as
+# in synthesis; the findings file of the reference lists each. eqcheck runs in the folder
 # of the job with its inputs one folder below, and only exit 0 is a proof.
 PNR_EQ_LIBS = $(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
 space := $(subst ,, )
@@ -96,7 +98,7 @@ $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 	  echo "verilog_design2_top: '$*'"; \
 	  echo "liberty_files: [$(PNR_EQ_LIBS)]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: dont_care"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "reset: {rst: 1}"; \
