@@ -26,7 +26,8 @@ the results, which also goes to ``build/pnr/summary.txt``:
   (``syn/layout_report.tcl``)
 - an equivalence proof of the routed netlist against the unit's RTL, with
   the macros compared at their pins, for every state that one cycle of
-  reset leads to
+  reset leads to. An x of the RTL (a read past the end of an array, for
+  one) may take any value in the netlist, as it may in synthesis.
 
 The units run three at a time on two cores each, smallest first. A unit's
 files are in ``build/pnr/UNIT``, and ``make pnr-UNIT`` runs one unit alone.
