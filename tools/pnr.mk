@@ -64,7 +64,9 @@ $(addprefix pnr-flow-,$(PNR_UNITS)): pnr-flow-%:
 	@SECONDS=0; \
 	$(PNR_FLOW) finish > $(PNR_DIR)/$*/flow/flow.log 2>&1; \
 	rc=$$?; echo $$rc > $(PNR_DIR)/$*/flow/flow.rc; echo $$SECONDS > $(PNR_DIR)/$*/flow/flow.seconds; \
-	test $$rc = 0 || { echo "pnr: $* layout failed"; tail -5 $(PNR_DIR)/$*/flow/flow.log; exit 1; }
+	test $$rc = 0 || { echo "pnr: $* layout failed"; \
+	    grep -h -m 5 -E '^(\[ERROR|Error)' $(PNR_DIR)/$*/flow/flow.log || tail -5 $(PNR_DIR)/$*/flow/flow.log; \
+	    exit 1; }
 
 # EQUIVALENCE
 # The routed netlist against a reference written from the RTL, with the
