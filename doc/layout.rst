@@ -1,15 +1,17 @@
 Layout
 ======
 
-The large build is laid out unit by unit. At about 370,000 cells the whole
-block is too large for one run of the router in the time we allow a
-release check, while each unit is at most a few tens of thousands of cells
-once its arrays are in macros. Every unit of ``skd_gnssdo`` is synthesized as
-its own top, with the parameters of its instance in ``rtl/top/skd_gnssdo.v``
-at N_IN=16, N_OUT=8 and N_TAU=17, and is then placed, routed and signed off
-with the same settings (``syn/config.mk``) and the same constraints
-(``syn/skd_gnssdo.sdc``). The tools that run each step are listed in
-``tools/README.rst``.
+The large build is laid out unit by unit. Every unit of ``skd_gnssdo`` is
+synthesized as its own top, with the parameters of its instance in
+``rtl/top/skd_gnssdo.v`` at N_IN=16, N_OUT=8 and N_TAU=17, and is then
+placed, routed and signed off with the same settings (``syn/config.mk``) and
+the same constraints (``syn/skd_gnssdo.sdc``). The tools that run each step
+are listed in ``tools/README.rst``.
+
+Paths between units are timed only against the port budgets of the
+constraints, at each end. A path that leaves one unit through logic after
+its last flop and enters another through logic before its first flop is
+therefore not timed as a whole.
 
 Flow
 ----
