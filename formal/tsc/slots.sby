@@ -13,6 +13,7 @@ setundef -anyseq
 [files]
 ../../rtl/common/skd_fifo.v
 ../../rtl/common/skd_ram_1r1w.v
+../../rtl/include/skd_ram_macros.vh
 ../../rtl/tsc/skd_tsc_reorder.v
 ../../rtl/tsc/skd_tsc_slots.v
 ../../rtl/tsc/skd_tsc_buffer.v
