@@ -111,6 +111,8 @@ def main():
         match = re.match(r"^Endpoint (\S+), slack (\S+), from (\S+)$", line)
         if match:
             failing.append((match.group(1), float(match.group(2)), match.group(3)))
+        elif line.strip() == "no path is found":
+            continue
         elif line.strip() and not line.startswith(("Note", "Warning")):
             fail(f"unparsed endpoint line: {line}")
     if any(slack > 0 for _, slack, _ in failing):
