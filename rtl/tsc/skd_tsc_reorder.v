@@ -162,36 +162,22 @@ module skd_tsc_reorder #(
       wire prev_valid = (i == 0) ? 1'b1 : valid_reg[(i==0)?0 : i-1];
       wire [CELL_W-1:0] next_cell = (i == DEPTH - 1) ? incoming_settled : settled[((i==DEPTH-1)?i : i+1)*CELL_W+:CELL_W];
       wire next_valid = (i == DEPTH - 1) ? 1'b0 : valid_reg[(i==DEPTH-1)?i : i+1];
+      wire first = (i == 0);
       reg [CELL_W-1:0] cell_reg;
-      reg [CELL_W-1:0] cell_next;
-      reg valid_next;
 
-      always @(*) begin
-        cell_next  = settled[i*CELL_W+:CELL_W];
-        valid_next = valid_reg[i];
-        if (pop) begin
-          if (s_valid) begin
-            if (ahead[i+1]) begin
-              cell_next  = next_cell;
-              valid_next = next_valid;
-            end else if (ahead[i] || i == 0) begin
-              cell_next  = incoming_settled;
-              valid_next = 1'b1;
-            end
-          end else begin
-            cell_next  = next_cell;
-            valid_next = next_valid;
-          end
-        end else if (s_valid && !ahead[i]) begin
-          if (prev_ahead) begin
-            cell_next  = incoming_settled;
-            valid_next = 1'b1;
-          end else begin
-            cell_next  = prev_cell;
-            valid_next = prev_valid;
-          end
-        end
-      end
+      // One select per source, each a single gate from the compares, because
+      // every select drives the whole cell word.
+      wire take_next = pop & (~s_valid | ahead[i+1]);
+      wire take_incoming = s_valid & (pop ? ~ahead[i+1] & (ahead[i] | first) : ~ahead[i] & prev_ahead);
+      wire take_prev = ~pop & s_valid & ~ahead[i] & ~prev_ahead;
+      wire take_own = pop ? s_valid & ~ahead[i+1] & ~ahead[i] & ~first : ~s_valid | ahead[i];
+
+      wire [CELL_W-1:0] cell_next = ({CELL_W{take_next}} & next_cell)
+          | ({CELL_W{take_incoming}} & incoming_settled)
+          | ({CELL_W{take_prev}} & prev_cell)
+          | ({CELL_W{take_own}} & settled[i*CELL_W+:CELL_W]);
+      wire valid_next = (take_next & next_valid) | take_incoming | (take_prev & prev_valid)
+          | (take_own & valid_reg[i]);
 
       assign cells[i*CELL_W+:CELL_W] = cell_reg;
 
