@@ -79,11 +79,13 @@ class LoopModel:
         self.previous = self.in_force
         self.epoch_index += 1
 
-    def epoch(self, noise_ns, pulse=True, measured_ab=None):
+    def epoch(self, noise_ns, pulse=True, measured_ab=None, measured_gnss=None):
         """One epoch with the receiver noise of its pulse (ns), or none.
         measured_ab, when given, is the measured A-B phase as (valid, fine
         units), used in place of the model's own, which has no quantization.
-        Returns the record of the epoch."""
+        measured_gnss, when given, is the measured (x_AG, x_BG) in fine units,
+        used in the same way for the statistics. Returns the record of the
+        epoch."""
         offset = int(round((self.x_t + noise_ns) * FINE)) if pulse else None
         decision = self.reference.epoch(offset, 0 if pulse else None, self.predicted)
         valid = decision["valid"]
@@ -101,6 +103,9 @@ class LoopModel:
         if not (valid and ab_valid):
             flags &= 0b101
         x_bg = x_ag - x_ab if flags & 0b010 else 0
+        if measured_gnss is not None:
+            x_ag = measured_gnss[0] if flags & 0b001 else 0
+            x_bg = measured_gnss[1] if flags & 0b010 else 0
 
         # STATISTICS
         self.allan.epoch(x_ag, x_bg, x_ab, flags)
@@ -125,7 +130,9 @@ class LoopModel:
                   "valid": valid, "dac": result.dac, "rate": result.rate,
                   "step": result.step, "slew": result.slew, "residual": residual,
                   "weights": list(self.ensemble.w), "drops": list(self.ensemble.drops),
-                  "frequencies": list(self.ensemble.freq)}
+                  "frequencies": list(self.ensemble.freq),
+                  "pairs": level0["N"], "hats": (level0["A"], level0["B"]),
+                  "status": dict(self.ensemble.status), "countdown": list(self.ensemble.drop)}
         self.history.append(record)
         self.advance()
         self.in_force = (result.dac, result.rate, step, slew)

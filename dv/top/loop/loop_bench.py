@@ -32,7 +32,7 @@ class LoopRun:
 
     def __init__(self, dut, seed, lead_ps, epochs, noise_ps=30.0, tc_log2=8, cap=1 << 30,
                  a_offset=1e-9, b_offset=-5e-10, efc_gain=1.05e-13, b_steps=(),
-                 default_avar=(1e-13, 1e-13)):
+                 default_avar=(1e-13, 1e-13), ensemble_reset=False, measured_gnss=False):
         self.bench = TopBench(dut, seed=seed, watchdog=(epochs + 8) * INTERVAL_CYCLES)
         self.gnss = GnssBench(self.bench, seed, utc_fraction_ps=UTC_FRACTION_PS,
                               noise_ps=noise_ps)
@@ -59,6 +59,14 @@ class LoopRun:
         defaults = [binary32_value(binary32_bits(value)) for value in default_avar]
         self.ensemble_config = EnsembleConfig(cap=cap, efc_gain=1844674 / 2.0 ** 64,
                                               min_pairs=NEVER, default_avar=defaults)
+        # With ensemble_reset the ensemble and Allan registers keep their
+        # reset values, and the model takes the measured x_AG and x_BG as it
+        # takes x_AB, so that its level-0 hats see the same quantization.
+        self.ensemble_reset = ensemble_reset
+        self.measured_gnss = measured_gnss
+        if ensemble_reset:
+            reset_avar = binary32_value(binary32_bits(1e-12))
+            self.ensemble_config = EnsembleConfig(default_avar=(reset_avar, reset_avar))
         self.model = LoopModel(0.0, noise_ps / 1e3, a_offset=a_offset, b_offset=b_offset,
                                efc_gain=efc_gain, servo=self.servo_config,
                                ensemble=self.ensemble_config,
@@ -83,10 +91,11 @@ class LoopRun:
         await bench.write(SRV + 0x18, BOUND_CAP & 0xFFFFFFFF)
         await bench.write(SRV + 0x1C, BOUND_CAP >> 32)
         await bench.write(SRV + 0x04, self.servo_config.fit_log2 << 8 | self.servo_config.tc_log2)
-        await bench.write(ENS + 0x000, self.ensemble_config.cap)
-        await bench.write(ENS + 0x010, NEVER)
-        for j, value in enumerate(self.ensemble_config.default_avar):
-            await bench.write(ENS + 0x040 + 4 * j, binary32_bits(value))
+        if not self.ensemble_reset:
+            await bench.write(ENS + 0x000, self.ensemble_config.cap)
+            await bench.write(ENS + 0x010, NEVER)
+            for j, value in enumerate(self.ensemble_config.default_avar):
+                await bench.write(ENS + 0x040 + 4 * j, binary32_bits(value))
         seconds, intervals, remainder = gnss.step_to_utc(self.lead, 2 * INTERVAL_CYCLES)
         applied = await gnss.host_step(seconds, intervals, remainder)
         await bench.write(SRV + 0x00, 1)
@@ -122,7 +131,7 @@ class LoopRun:
             seen = await self._observe()
             # The model's ensemble takes the A-B phase that the block
             # measured, so that B's edge quantization reaches both alike.
-            expected = self.model.epoch(noise_ps / 1e3, pulse, seen["x_ab"])
+            expected = self.model.epoch(noise_ps / 1e3, pulse, seen["x_ab"], seen.get("gnss"))
             self.records.append((index, seen, expected))
             if seen["mode"] != expected["mode"]:
                 self.failures.append(f"epoch {index}: GNSS mode {seen['mode']}, "
@@ -144,7 +153,11 @@ class LoopRun:
         weights = [await bench.read(ENS + 0x100 + 32 * j) & 0x7FFFFFFF for j in range(2)]
         frequencies = [signed(await bench.host.read64(ENS + 0x104 + 32 * j), 64) * 2.0 ** -32
                        for j in range(2)]
-        return {"mode": status & 3, "valid": bool(status >> 2 & 1), "residual": residual,
+        gnss = None
+        if self.measured_gnss:
+            gnss = (signed(await bench.host.read64(PM + 0x010), 64),
+                    signed(await bench.host.read64(PM + 0x020), 64))
+        return {"mode": status & 3, "gnss": gnss, "valid": bool(status >> 2 & 1), "residual": residual,
                 "e_t": e_t, "x_ab": x_ab, "steps": await bench.read(SRV + 0x44),
                 "slews": await bench.read(SRV + 0x48), "weights": weights,
                 "frequencies": frequencies}
