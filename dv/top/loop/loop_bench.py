@@ -32,7 +32,8 @@ class LoopRun:
 
     def __init__(self, dut, seed, lead_ps, epochs, noise_ps=30.0, tc_log2=8, cap=1 << 30,
                  a_offset=1e-9, b_offset=-5e-10, efc_gain=1.05e-13, b_steps=(),
-                 default_avar=(1e-13, 1e-13), ensemble_reset=False, measured_gnss=False):
+                 default_avar=(1e-13, 1e-13), ensemble_reset=False, measured_gnss=False,
+                 white_fm=(0.0, 0.0)):
         self.bench = TopBench(dut, seed=seed, watchdog=(epochs + 8) * INTERVAL_CYCLES)
         self.gnss = GnssBench(self.bench, seed, utc_fraction_ps=UTC_FRACTION_PS,
                               noise_ps=noise_ps)
@@ -44,6 +45,10 @@ class LoopRun:
         stamp.clock.offset = a_offset
         stamp.clock.efc_gain = efc_gain
         stamp.oscillator_b.offset = b_offset
+        # The noise is drawn per segment as edges are first asked for, so it
+        # is set before any edge is.
+        assert not stamp.clock.noise and not stamp.oscillator_b.noise
+        stamp.clock.white_fm, stamp.oscillator_b.white_fm = white_fm
         # B steps (pulse index, fractional step) land on B's first edge at
         # or after that grid time.
         self.first = FIRST_PULSE
