@@ -69,20 +69,24 @@ async def check_reset_values(run):
 
 
 def compare_epochs(run):
-    """Compares STATUS, the weights and the level-0 pair count with the
-    model at every epoch. Returns the epochs after MIN_PAIRS with a hat of
-    the design at FLOOR."""
+    """Compares STATUS (the weight-sum error included), the weights and
+    the level-0 pair count with the model at every epoch. Returns the
+    epochs past MIN_PAIRS with a hat of the design at FLOOR."""
+    # The block has read x_AB in the ticks before the run, so B is
+    # available one epoch before the model has a last reading of it, and
+    # the first epoch's weights and unavailable members are not compared.
     floored = []
     for number, (index, seen, record) in enumerate(run.records):
         countdown = sum(1 << j for j, count in enumerate(record["countdown"]) if count)
-        expected_status = countdown | program_status(record["status"]) << 24
-        if seen["status"] & 0xFF0000FF != expected_status:
+        unavailable = sum(1 << j for j, on in enumerate(record["status"]["available"]) if not on)
+        expected_status = countdown | unavailable << 8 | program_status(record["status"]) << 24
+        mask = 0xFF01FFFF if number else 0xFF0100FF
+        if seen["status"] & mask != expected_status & mask:
             run.failures.append(f"epoch {index}: STATUS {seen['status']:#010x}, model "
                                 f"{expected_status:#010x}")
-        # The block has read x_AB in the ticks before the run, so B is
-        # available one epoch before the model has a last reading of it.
-        if number and any(abs(a - b) > weight_tolerance(record["weights"])
-               for a, b in zip(seen["weights"], record["weights"])):
+        tolerance = weight_tolerance(record["weights"])
+        if number and any(abs(a - b) > tolerance
+                          for a, b in zip(seen["weights"], record["weights"])):
             run.failures.append(f"epoch {index}: weights {seen['weights']}, model "
                                 f"{record['weights']}")
         if seen["pairs"] != record["pairs"]:
