@@ -9,67 +9,136 @@ Failing tests
 -------------
 
 - ``top-stat_allan`` ``test_theory_random_walk_fm``: at the suite's fixed
-  seed the level-1 B-GNSS estimate lies 1.7% above its 95% confidence
-  interval (3.518e-15 against [2.332e-15, 3.461e-15]). The float64 model
-  gives the same value, so this is a chance miss of a target that asks every
-  estimate to lie in its own 95% interval. A joint interval over all
-  estimates would hold at any seed.
-
-Surviving mutants
------------------
-
-- Mutant M021 (reset value of ``host_q_reg`` in ``skd_tod_step``) survives.
-  The register is loaded with the requested intervals whenever a host step
-  is requested and is read only while that request is pending, so no test
-  can see its reset value. It is equivalent by this reasoning, but no
-  equivalence proof has been run and the two waivers are used.
-- Mutant M031 (reset value of ``e1_branch_reg`` in ``skd_alu``) survives.
-  A branch taken from the first stage after reset can only move the fetch
-  address of an idle sequencer, and every program start sets the fetch
-  address to zero. It is equivalent by this reasoning, with no proof run.
+  seed, in both builds, the level-1 B-GNSS estimate lies 1.9% above its 95%
+  confidence interval (3.518e-15 against [2.339e-15, 3.452e-15], edf
+  203.9). The variance and the edf are taken exactly from the test's
+  discrete generator and the rounding to fine units. The float64 model
+  gives the same estimate, so this is a chance miss of a target that asks
+  every estimate to lie in its own 95% interval. In the long runs the same
+  case misses at levels 4 and 5 B-GNSS instead (level 5 5.632e-14 against
+  [2.984e-14, 5.350e-14], edf 91.1).
+- ``top-stat_allan`` ``test_theory_white_fm`` in the long and long-large
+  runs (outside CI): the level-0 A-GNSS and A-B and the level-4 B-GNSS
+  estimates lie just outside their 95% intervals (level 0 A-GNSS 1.1530e-14
+  against [1.1761e-14, 1.3261e-14], edf 2132.2), with every result within
+  1.13e-7 of the float64 model. These are chance misses of the
+  per-estimate target.
+- ``top-loop`` ``test_lock_after_lead`` in the large build: the slew that
+  removes the 20 ns lead ends in the epoch of lock before the program runs,
+  and the design takes that epoch's e_T (432 ps, measured while the slew
+  ran) as a tracking error, where the model, which sees the slew at the
+  tick, holds. The pulses then sit 10.8 to 12.3 ps from the model's, and
+  outputs 5 and 7 fall outside the 12 ps tolerance. The servo notes do not
+  say when ``tod_slewing`` is sampled.
+- ``top-ens_reset`` ``test_reset_values_quiet_pair``: with A and B free of
+  noise of their own, x_AB reads the same bin for hundreds of epochs and
+  both level-0 hats sit at FLOOR, so V_A + V_B is two LSB and the pair
+  threshold is about 0.42 fs per epoch. The frequency estimates of A and B
+  differ by several fs per epoch (the feed-forward of the steering, which
+  the static reading does not show), and a member is dropped in the first
+  epoch on measured variances (epoch 36). The model drops the same member
+  in the same epoch, so the design follows the step test as written, and a
+  block at its reset values does not meet the rule that it drops no member
+  on noise when the A-B reading carries no noise. With white FM on A and B
+  (``test_reset_values_noise``) no member is dropped.
 
 Timing and layout
 -----------------
 
-- The large build misses 480 MHz at the slow corner in synthesis
-  (``make synth``: WNS -95.8 ps and 53 failing endpoints against 2,083 ps
-  with a 100 ps setup margin). The misses are in the sequencer's multiplier
-  (-95.8 ps after two rounds of rework), the time-of-day grid, counter,
-  increment former and pulse outputs (up to -74.8 ps) and the loopback
-  scheduler (-32.2 ps). Synthesis's own estimate of the placed design meets
-  the clock with 47 ps to spare. Figures move by tens of picoseconds from
-  run to run because synthesis sizes its adders to the margin it sees.
-- The layout flow (``make pnr``), the equivalence check of a routed netlist
-  and the gate-level run of the synthesized netlist from X have not been
-  run.
+- The small build misses 480 MHz at the slow corner in synthesis
+  (``make synth-small``: WNS -66.9 ps, TNS -3,014.9 ps, 91 failing
+  endpoints, all from the placement key register of ``skd_tsc`` into the
+  reorder cells). Synthesis drives the key and cell-select nets with weak
+  cells because its own estimate of the placed design meets the clock
+  (51 ps to spare). Registered key copies per group of 4 to 7 cells close
+  the small build, but synthesis merges them unless they are kept, and
+  with them kept the large build missed by 14.7 to 17.9 ps. After these
+  attempts the large build's form stands.
+- The large build meets the clock in synthesis (``make synth``) with
+  little margin in places, and figures move by tens of picoseconds, at
+  times more than 100 ps, between closely related RTL forms, because
+  synthesis sizes adders and buffers to its own layout estimate.
+- ``make pnr``: one unit leaves about 260 router violations (M4 spacing,
+  corner spacing and end-of-line keep-out) at the pin edge of a
+  ``fakeregfile_128x64`` macro, where the macro's own M4 supply stripes end
+  0.048 um from its signal pins. Which unit it hits depends on where the
+  macro is placed: ``skd_avar`` in one run (255 violations, 311 with a 5 um
+  halo), ``skd_tod`` in the run of record. Every other unit that holds the
+  macro (``skd_tsc`` holds three) routed clean. The unit meets setup and
+  hold at both corners and its routed netlist is proved equal to the RTL.
+- The units are laid out and signed off one at a time. A path between two
+  units is timed at each end against the port budget (30% of the period),
+  never as a whole.
+- The macros have one Liberty view, so paths through them are timed at BC
+  with slow-corner macro delays.
+- The equivalence proofs of ``make pnr`` start from one cycle of reset and
+  let an x of the RTL take any value in the netlist.
 
 Verification
 ------------
 
+- Mutant M031 (reset value of ``e1_branch_reg`` in ``skd_alu``) is proved
+  equivalent to the unmutated sequencer only to depth 12
+  (``dv/mutants/equiv/M031.sby``), from a common all-zero start state,
+  because the datapath registers are not reset. An unbounded proof of two
+  copies did not fit in 16 GB.
+- The two-generation proof of the reorder buffer
+  (``formal/tsc/reorder_generation.sby``) does not check the order of
+  releases less than 7 cycles apart, because at a generation change records
+  up to 8 past the old watermark become due at once and the harness's 6-bit
+  keys wrap. It checks that no record leaves while an older one is held.
+- ``formal`` task ``tod/tod_inc prove`` was stopped at its 540 s limit in
+  one ``make formal`` run under a load average of about 25 from other work,
+  and ``dnl/dnl_mono written`` took 434 s in that run. Both pass in 114 to
+  150 s otherwise.
 - ``make coverage`` starts its runs from zero instead of a random state.
   Under the coverage simulator the clock's first rise at time 0 counts as
   an edge before reset has cleared the flops, and the reset assertions of
   the ``skd_gref`` and ``skd_pm`` checkers then fire. The random start is
   run by ``make test``.
-- The coarse count has no preset, so its wrap after 8.9 s is out of reach of
-  a top-level simulation. The wrap cases of the phase unit are tested at
-  unit level only.
-- The interval change from 10 us to 1 ms and back with lock kept is not
-  tested at the top, because 1 ms epochs and whole-second ticks are out of
-  reach of the simulation time. Changes between 10 us and 20 us are tested.
-- The readings that the statistics model takes where the Allan, ensemble and
-  servo notes leave a choice are listed in ``dv/model/QUESTIONS_STAT.rst``.
-  They are not yet settled in the specification.
+- The coarse count has no preset, so its wrap is tested at the top on a
+  count that the testbench deposits in the counter and in its modulo-48
+  count in cycle 1 (``make top-wrap``). The deposit also clears the flag of
+  the time-of-day checker that arms its continuity assertion. A wrap reached
+  by counting, 8.9 s after reset, is not simulated.
+- The change from 10 us to 1 ms and back with the reference locked runs
+  outside CI (``make long-interval``). CI runs the same case with 20 us
+  (``make top-interval``). Both reach the whole second through a host step
+  of whole intervals. The servo is compared across the changes only with
+  the DAC pinned to D_base and without B. The ensemble across an interval
+  change is not tested, because its notes do not say what becomes of its
+  per-epoch frequencies there.
+- The gate-level rated-load case (``make gate-stamp``) takes about an hour
+  and was run on the design before the last timing and reset changes. The
+  reset case (``make gate-reset``) was run on the final netlist.
 
 Limitations
 -----------
 
 - An output's first pulse after enable is at the next whole second plus its
   phase, so an output with a short period waits up to a second.
+- A pulse output compares the seconds of its targets modulo 2^16, so a
+  target that falls more than 2^15 s behind the time of day waits for the
+  seconds to come round instead of being skipped. Only tens of thousands of
+  remainder steps of nearly a second during one catch-up reach it.
 - Steps of the time of day must come at least 1,024 cycles apart, so that at
   most two step generations meet in the reorder buffer.
-- At the reset value of the Allan floor (2^-100) a member clamped to the
-  floor gets a k-sigma threshold near zero, and ordinary noise trips the
-  step test. The host sets the floor near the real variance.
+- A corrected record in the first eight cycles after reset meets a
+  watermark that is still filling, and the checker's arrival-span assertion
+  fires. No record can reach the corrected bus that early through capture,
+  merge, dnl and lbk, so ``unit-tsc`` first_arrival_after_reset runs in the
+  error build.
+- DEFAULT_AVAR's reset value (1e-12) suits the reset interval of 10 us. At
+  a 1 s interval it saturates V_j at 2^15 ns^2 and sets the sequencer's
+  saturation flag until MIN_PAIRS pairs are in, so the host writes
+  DEFAULT_AVAR for the interval it uses.
+- At an interval change the epoch number jumps to seconds times the new E,
+  and at a step of whole intervals it jumps by the intervals stepped. When
+  the new tag lies at or before the last closed tag, the epoch's correction
+  is dropped as stale and the epoch counts NO_CORRECTION, whatever the host
+  writes.
 - When GNSS noise swamps a frequency step (for example 2 ns at 10 us), the
   innovations cannot tell which member stepped.
+- The event counters of the stream FIFO (stream drops) and of the pulse
+  outputs (OUT_SKIPPED, SKIP_TOTAL) are still written out in their units
+  instead of using the shared counter block.
