@@ -40,13 +40,21 @@ Fractions are shown below as real numbers (a value V in 2^-64 units is
 V / 2^64). Each epoch the program first sets the proposed integrator F' and
 the proportional term P by mode:
 
-- Tracking, e_T valid and ``tod_slewing`` low: u = e_T clamped to
+- Tracking, e_T valid and no slew seen: u = e_T clamped to
   [-2^31, 2^31 - 1] fine units, v = u / (2^16 I), P = v / 2^(m-1) and
   F' = F + v / 2^(2m).
 - Holdover: P = 0 and F' = F + a.
-- Otherwise (acquisition, slewing, no valid e_T): P = 0 and F' = F. This
+- Otherwise (acquisition, a slew seen, no valid e_T): P = 0 and F' = F. This
   includes tracking with no valid e_T, such as a missing pulse before the
   reference enters holdover.
+
+An epoch has seen a slew when ``tod_slewing`` was high in any cycle from
+the tick of the previous epoch up to the program's read of STATUS, both
+ticks included. The window is this wide for two reasons. The pulse that e_T
+measures lies near the tick on either side of it, and ``tod_slewing`` falls
+16 cycles before the slew's last whole step (see Slews in the ToD notes). A
+slew that ends between the tick and the program run therefore still holds
+the loop for that epoch, and for the next one as well.
 
 Then, in every mode:
 
@@ -99,8 +107,8 @@ Acquisition
 In acquisition the integrator holds and the program corrects the time
 offset, once per request:
 
-- A request is considered only when the residual e is valid, ``tod_slewing``
-  is low, no request was made in the last two epochs and abs(e) is above
+- A request is considered only when the residual e is valid, no slew was
+  seen (as defined under Loop), no request was made in the last two epochs and abs(e) is above
   ``ACQ_THRESHOLD``. The two skipped epochs are needed because the pulse of
   the first epoch after a request was measured before the correction took
   effect. They are counted in epochs of any mode, so a request in the last
@@ -171,7 +179,7 @@ word     name         acc.  content
 0x105    SLEW_BOUND   R     b, 2^-48/12 ns per cycle
 0x106    ACQ_THRESH   R     acquisition threshold, fine units
 0x107    INTERVAL     R     ``interval_us`` in force
-0x108    STATUS       R     0 ``tod_slewing``
+0x108    STATUS       R     0 slew seen since the previous tick
 0x109    DAC_CODE     R     the latest clamped request
 0x10A    RATE_READ    R     ``loop_rate``, sign-extended
 0x110    RATE         W     bits 31:0 to ``loop_rate``

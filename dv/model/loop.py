@@ -11,6 +11,7 @@ INTERVAL_NS = INTERVAL_US * 1000.0
 CYCLES = 4800
 DAC_LAG = 198                        # cycles from the tick to the end of the DAC frame
 RATE_LAG = 31                        # cycles from the tick to the new increment
+SLEWING_TAIL = 16                    # whole slew cycles left when tod_slewing falls
 
 
 class LoopModel:
@@ -40,6 +41,7 @@ class LoopModel:
         self.in_force = (self.servo.config.dac_base, 0, 0.0, 0.0)
         self.previous = self.in_force
         self.slew_left = 0.0
+        self.slew_flagged = False                # tod_slewing high in the last interval
         self.bound_ns = self.servo.config.slew_bound / (12 << 32) / FINE
         self.predicted = 0
         self.history = []
@@ -65,6 +67,7 @@ class LoopModel:
         # A slew starts RATE_LAG cycles after its tick and then runs on
         # across the ticks until it is done.
         slew_cycles = CYCLES
+        self.slew_flagged = bool(slew) or abs(self.slew_left) >= SLEWING_TAIL * self.bound_ns
         if slew:
             self.slew_left = slew
             slew_cycles = CYCLES - RATE_LAG
@@ -112,7 +115,9 @@ class LoopModel:
         # SERVO
         error = decision["oc"] if valid else 0
         residual = decision["residual"] if valid else 0
-        slewing = self.slew_left != 0.0
+        # The program counts a slew flagged at any cycle since the previous
+        # tick, which includes a request of the last run.
+        slewing = self.slew_flagged or bool(self.in_force[3])
         result = self.servo.epoch(mode, error, valid, residual, valid, slewing, INTERVAL_NS,
                                   freq_a)
         step = (result.step or 0) / FINE

@@ -198,6 +198,27 @@ module skd_srv (
     end
   end
 
+  // SLEW SEEN
+  // The pulse that e_T measures lies near the tick, on either side of it,
+  // and tod_slewing falls some cycles before the slew's last increment, so
+  // the program sees a slew in any cycle from the previous tick on.
+  reg slew_epoch_reg;  // since the last tick, the tick included
+  reg slew_last_reg;  // over the epoch before it
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slew_epoch_reg <= 1'b0;
+      slew_last_reg  <= 1'b0;
+    end else if (epoch_tick) begin
+      slew_epoch_reg <= tod_slewing;
+      slew_last_reg  <= slew_epoch_reg;
+    end else begin
+      slew_epoch_reg <= slew_epoch_reg || tod_slewing;
+    end
+  end
+
+  wire slew_seen = slew_epoch_reg || slew_last_reg || tod_slewing;
+
   // LOAD/STORE DECODE
   wire ls_open = !rst && !after_reset_reg;
   wire ls_in_window = (s_ls_addr[`SKD_LS_ADDR_W-1:8] == LS_BASE[`SKD_LS_ADDR_W-1:8]);
@@ -358,7 +379,7 @@ module skd_srv (
       LS_SLEW_BOUND: read_value = {16'd0, slew_bound_reg};
       LS_ACQ_THRESHOLD: read_value = {32'd0, acq_threshold_reg};
       LS_INTERVAL: read_value = {44'd0, interval_reg};
-      LS_STATUS: read_value = {63'd0, tod_slewing};
+      LS_STATUS: read_value = {63'd0, slew_seen};
       LS_DAC_CODE: read_value = {44'd0, request_reg};
       LS_RATE_READ: read_value = {{(DATA_W - `SKD_RATE_W) {rate_reg[`SKD_RATE_W-1]}}, rate_reg};
       default: read_value = {DATA_W{1'b0}};

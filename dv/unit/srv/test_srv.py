@@ -1,3 +1,4 @@
+import copy
 import os
 import sys
 
@@ -51,6 +52,7 @@ class Loop:
         # epochs for which tod_slewing stays high after a slew request
         self.slew_left_rtl = 0
         self.slew_left_ref = 0
+        self.slewing_last_ref = False
 
     async def run(self, epochs, mode=TRACK, white_fm=None, gnss=None):
         bench = self.bench
@@ -90,8 +92,11 @@ class Loop:
             self.pending_rtl = (rate, dac, step, slew)
 
             _, e_t_ref = self.ref.measure(gn[index])
+            # a slew seen since the previous tick counts
             self.pending_ref = self.model.epoch(
-                mode, e_t_ref if valid else None, e_t_ref if valid else None, slewing_ref)
+                mode, e_t_ref if valid else None, e_t_ref if valid else None,
+                slewing_ref or self.slewing_last_ref)
+            self.slewing_last_ref = slewing_ref
 
             self.rtl.dac = bench.dac.code if bench.dac.code is not None else self.rtl.dac
             self.rtl.advance(self.epoch, fm[index])
@@ -201,6 +206,55 @@ async def test_acquisition(dut):
             assert bench.slews[-1][2] == 1, "slew must be negative"
         assert abs(loop.errors_rtl[-1]) < 0.01
         assert abs(loop.errors_rtl[-1] - loop.errors_ref[-1]) < 0.01
+
+
+@cocotb.test()
+async def test_slew_end_before_run(dut):
+    """A slew that ends between the tick and the program run holds the loop."""
+    bench = await make_bench(dut)
+    await configure(bench, tc_log2=4)
+    model = ServoModel(tc_log2=4, fit_log2=5)
+    e_t = round(0.432 * 65536)
+    words = {
+        stat_bench.LS_PM_VALID: PM_ALL_VALID,
+        stat_bench.LS_PM_X_AG: 0,
+        stat_bench.LS_PM_X_AB: 0,
+        stat_bench.LS_PM_X_BG: 0,
+        stat_bench.LS_PM_E_T: e_t,
+        stat_bench.LS_GREF_STATUS: TRACK | (1 << 2),
+        stat_bench.LS_GREF_RESIDUAL: e_t,
+        stat_bench.LS_GREF_OFFSET: e_t,
+    }
+
+    # slewing level at the tick, after it, and as the model sees the epoch
+    cases = [
+        (0, 0, False),
+        (1, 0, True),
+        (0, 0, True),
+        (0, 0, False),
+        (0, 1, True),
+        (0, 0, True),
+        (0, 0, False),
+    ]
+    for index, (at_tick, after_tick, slewing) in enumerate(cases):
+        tracking = copy.deepcopy(model)
+        rate_tracking, _, _, _ = tracking.epoch(TRACK, e_t, e_t, False)
+        rate_ref, dac_ref, _, _ = model.epoch(TRACK, e_t, e_t, slewing)
+
+        dut.tod_slewing.value = at_tick
+        await bench.tick()
+        dut.tod_slewing.value = after_tick
+        await bench.put(words)
+        await bench.run_program()
+        dut.tod_slewing.value = 0
+        rate = stat_bench.signed(int(dut.loop_rate.value), 32)
+        dac = int(dut.u_srv.request_reg.value)
+        dut._log.info("epoch %d slewing %d: rate %d (model %d, tracking %d), DAC %#x (model %#x)",
+                      index, slewing, rate, rate_ref, rate_tracking, dac, dac_ref)
+        if slewing:
+            assert abs(rate_tracking - rate_ref) > 4, "case does not tell holding from tracking"
+        assert abs(rate - rate_ref) <= 2
+        assert dac == dac_ref
 
 
 @cocotb.test()
