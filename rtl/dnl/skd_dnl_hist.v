@@ -81,6 +81,8 @@ module skd_dnl_hist #(
   wire [ADDR_W-1:0] issue_addr = queue_pop ? queue_addr : {sweep_channel, sweep_code};
 
   // RAM PORT
+  // The stage registers start from any value, so the port is closed while
+  // rst is high to keep a drawn address and count out of the array.
   wire [ BIN_W-1:0] p2_wdata = (p2_op_reg == OP_HIT) ? p2_count_reg + 1'b1 : {BIN_W{1'b0}};
   wire [ BIN_W-1:0] ram_rdata;
 
@@ -90,7 +92,7 @@ module skd_dnl_hist #(
       .ADDR_W(ADDR_W)
   ) u_ram (
       .clk  (clk),
-      .en   (issue_valid | p2_valid_reg),
+      .en   ((issue_valid | p2_valid_reg) & ~rst),
       .write(p2_valid_reg),
       .addr (p2_valid_reg ? p2_addr_reg : issue_addr),
       .wdata(p2_wdata),

@@ -63,6 +63,18 @@ module skd_gref (
 
   wire active = active_reg & ~rst;
 
+  // Registered handshakes and pulses start from any value, so each is held
+  // low at the port while rst is high, its first cycle included.
+  wire reg_ack;
+  wire ref_valid;
+  wire lock_pulse;
+  wire holdover_pulse;
+
+  assign s_reg_ack = reg_ack & ~rst;
+  assign m_ref_valid = ref_valid & ~rst;
+  assign lock_event = lock_pulse & ~rst;
+  assign holdover_event = holdover_pulse & ~rst;
+
   // INTERVAL IN FINE UNITS AND CYCLES
   reg [29:0] interval_ns_part_reg;
   reg [29:0] interval_ns_reg;
@@ -120,7 +132,7 @@ module skd_gref (
       .s_reg_write      (s_reg_write),
       .s_reg_addr       (s_reg_addr),
       .s_reg_wdata      (s_reg_wdata),
-      .s_reg_ack        (s_reg_ack),
+      .s_reg_ack        (reg_ack),
       .s_reg_rdata      (s_reg_rdata),
       .s_reg_err        (s_reg_err),
       .s_ls_rd          (s_ls_rd),
@@ -197,7 +209,7 @@ module skd_gref (
     end
   end
 
-  assign program_start = program_start_reg;
+  assign program_start = program_start_reg & ~rst;
 
   // NEXT GRID TIME
   wire [`SKD_TIME_W-1:0] next_grid;
@@ -555,9 +567,9 @@ module skd_gref (
       .missing_event    (missing_event),
       .no_corr_event    (no_corr_event),
       .outlier_event    (outlier_event),
-      .lock_event       (lock_event),
-      .holdover_event   (holdover_event),
-      .m_ref_valid      (m_ref_valid),
+      .lock_event       (lock_pulse),
+      .holdover_event   (holdover_pulse),
+      .m_ref_valid      (ref_valid),
       .m_ref_coarse     (m_ref_coarse),
       .m_ref_offset     (m_ref_offset),
       .m_ref_time       (m_ref_time)

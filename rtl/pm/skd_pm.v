@@ -50,7 +50,13 @@ module skd_pm (
     active_reg <= ~rst;
   end
 
-  wire        active = active_reg;
+  wire active = active_reg;
+
+  // The acknowledge register starts from any value, so it is held low at
+  // the port while rst is high, its first cycle included.
+  wire reg_ack;
+
+  assign s_reg_ack = reg_ack & ~rst;
 
   // The unit has no writable register or load/store word, and it decodes
   // whole 32-bit words.
@@ -131,7 +137,7 @@ module skd_pm (
       .s_reg_req    (s_reg_req),
       .s_reg_write  (s_reg_write),
       .s_reg_word   (s_reg_addr[9:2]),
-      .s_reg_ack    (s_reg_ack),
+      .s_reg_ack    (reg_ack),
       .s_reg_rdata  (s_reg_rdata),
       .s_reg_err    (s_reg_err),
       .s_ls_rd      (s_ls_rd),

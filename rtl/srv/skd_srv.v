@@ -337,13 +337,15 @@ module skd_srv (
 
   assign loop_rate = rate_reg;
   assign loop_rate_enable = enable_reg;
-  assign loop_step_valid = step_valid_reg;
+  // Pulse registers start from any value, so they are held low while rst
+  // is high. The DAC pins stay straight from their flops.
+  assign loop_step_valid = step_valid_reg & ~rst;
   assign loop_step_amount = step_amount_reg;
-  assign loop_slew_valid = slew_valid_reg;
+  assign loop_slew_valid = slew_valid_reg & ~rst;
   assign loop_slew_negative = slew_negative_reg;
   assign loop_slew_count = slew_count_reg;
   assign loop_slew_rem = slew_rem_reg;
-  assign dac_limit = dac_limit_reg;
+  assign dac_limit = dac_limit_reg & ~rst;
 
   // PROGRAM STATE
   wire [DATA_W-1:0] state_rdata;
@@ -520,7 +522,9 @@ module skd_srv (
     end
   end
 
-  assign s_reg_ack   = reg_ack_reg;
+  // The acknowledge register starts from any value, so it is held low
+  // while rst is high, its first cycle included.
+  assign s_reg_ack   = reg_ack_reg & ~rst;
   assign s_reg_err   = reg_err_reg;
   assign s_reg_rdata = reg_rdata_reg;
 
