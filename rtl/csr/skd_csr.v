@@ -178,7 +178,7 @@ module skd_csr #(
     end
   end
 
-  assign irq = irq_reg;
+  assign irq = irq_reg & ~rst;
 
   // LOCAL READ MUX
   wire [31:0] build_word = {8'd0, N_TAU[7:0], N_OUT[7:0], N_IN[7:0]};

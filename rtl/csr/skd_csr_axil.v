@@ -56,7 +56,8 @@ module skd_csr_axil #(
 
   // READY AFTER RESET
   // The request channels open one cycle after reset falls, so no transfer is
-  // taken in the cycle that reset is released.
+  // taken in the cycle that reset is released. The flops start from any
+  // value, so readies and responses are also gated with rst itself.
   reg open_reg;
 
   always @(posedge clk) begin
@@ -85,9 +86,11 @@ module skd_csr_axil #(
   wire                       write_slot_free = ~aw_full_reg & ~b_valid_reg;
   wire                       read_slot_free = ~ar_full_reg & ~r_valid_reg;
 
-  assign s_axil_awready = open_reg & write_slot_free;
-  assign s_axil_wready  = open_reg & ~w_full_reg & ~b_valid_reg;
-  assign s_axil_arready = open_reg & read_slot_free;
+  wire                       channels_open = open_reg & ~rst;
+
+  assign s_axil_awready = channels_open & write_slot_free;
+  assign s_axil_wready  = channels_open & ~w_full_reg & ~b_valid_reg;
+  assign s_axil_arready = channels_open & read_slot_free;
 
   // ACCESS ENGINE
   reg  [                2:0] state_reg;
@@ -276,9 +279,9 @@ module skd_csr_axil #(
 
   wire [1:0] unused_byte_offset = op_addr_reg[1:0];
 
-  assign s_axil_bvalid = b_valid_reg;
+  assign s_axil_bvalid = b_valid_reg & ~rst;
   assign s_axil_bresp  = b_resp_reg;
-  assign s_axil_rvalid = r_valid_reg;
+  assign s_axil_rvalid = r_valid_reg & ~rst;
   assign s_axil_rresp  = r_resp_reg;
   assign s_axil_rdata  = r_data_reg;
 
