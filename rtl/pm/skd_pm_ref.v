@@ -87,9 +87,13 @@ module skd_pm_ref (
 
   // The nominal count has no reset, to keep the reset net off its 32-bit
   // add. Its value is unused until the first reference after reset, which
-  // restarts the phase and clears the count.
+  // restarts the phase and clears the count. The reference valid is gated
+  // by the reset at the reference unit's port, so it selects after the add
+  // rather than ahead of it.
+  wire [31:0] nominal_sum = nominal_reg + tick_cycles;
+
   always @(posedge clk) begin
-    nominal_reg <= (ref_take ? 32'd0 : nominal_reg) + tick_cycles;
+    nominal_reg <= ref_take ? tick_cycles : nominal_sum;
   end
 
   always @(posedge clk) begin
