@@ -45,19 +45,22 @@ Failing tests
 Timing and layout
 -----------------
 
-- The small build misses 480 MHz at the slow corner in synthesis
-  (``make synth-small``: WNS -66.9 ps, TNS -3,014.9 ps, 91 failing
-  endpoints, all from the placement key register of ``skd_tsc`` into the
-  reorder cells). Synthesis drives the key and cell-select nets with weak
-  cells because its own estimate of the placed design meets the clock
-  (51 ps to spare). Registered key copies per group of 4 to 7 cells close
-  the small build, but synthesis merges them unless they are kept, and
-  with them kept the large build missed by 14.7 to 17.9 ps. After these
-  attempts the large build's form stands.
-- The large build meets the clock in synthesis (``make synth``) with
-  little margin in places, and figures move by tens of picoseconds, at
-  times more than 100 ps, between closely related RTL forms, because
-  synthesis sizes adders and buffers to its own layout estimate.
+- The large build misses 480 MHz at the slow corner in synthesis by a
+  small margin (``make synth``: WNS -28.4 ps, TNS -56.7 ps, 2 failing
+  endpoints, from the placement key register of ``skd_tsc`` through the key
+  compare and insert select into one reorder cell). Synthesis drives the
+  key's fan-out and the select nets with weak cells because its own
+  estimate of the placed design meets the clock. The same path met with
+  75.8 ps to spare in the run before the last change, which touched only the
+  phase unit, and the small build meets the clock in this run (``make
+  synth-small``, where an earlier run of the reorder change missed by 66.9
+  ps). Registered key copies per group of 4 to 7 cells were tried and
+  synthesis merges them unless they are kept, and with them kept the large
+  build missed by 14.7 to 17.9 ps. After these attempts the one-hot select
+  form stands. The layout of ``skd_tsc`` meets the clock (``make pnr``).
+- Figures of both builds move by tens of picoseconds, at times more than
+  100 ps, between closely related RTL forms, because synthesis sizes adders
+  and buffers to its own layout estimate.
 - ``make pnr``: one unit leaves about 260 router violations (M4 spacing,
   corner spacing and end-of-line keep-out) at the pin edge of a
   ``fakeregfile_128x64`` macro, where the macro's own M4 supply stripes end
