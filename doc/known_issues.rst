@@ -61,14 +61,18 @@ Timing and layout
 - Figures of both builds move by tens of picoseconds, at times more than
   100 ps, between closely related RTL forms, because synthesis sizes adders
   and buffers to its own layout estimate.
-- ``make pnr``: one unit leaves about 260 router violations (M4 spacing,
-  corner spacing and end-of-line keep-out) at the pin edge of a
+- ``make pnr``: two units leave router violations (M4 spacing, shorts,
+  corner spacing and end-of-line keep-out) at the pin edge of one
   ``fakeregfile_128x64`` macro, where the macro's own M4 supply stripes end
-  0.048 um from its signal pins. Which unit it hits depends on where the
-  macro is placed: ``skd_avar`` in one run (255 violations, 311 with a 5 um
-  halo), ``skd_tod`` in the run of record. Every other unit that holds the
-  macro (``skd_tsc`` holds three) routed clean. The unit meets setup and
-  hold at both corners and its routed netlist is proved equal to the RTL.
+  0.048 um from its signal pins: ``skd_tod`` 266 and ``skd_tsc`` 261. In
+  ``skd_tsc`` every violation lies at the left edge of the first of its
+  three payload macros, and the other two route clean. Which macro is hit
+  depends on its place: an earlier run had ``skd_avar`` at 255 (311 with a
+  5 um halo) and ``skd_tod`` and ``skd_tsc`` clean. After these two
+  attempts the miss stands. ``skd_tod`` meets setup and hold at both
+  corners and is proved equal to its RTL. The flow writes no sign-off
+  report for ``skd_tsc`` once it stops at its violations, so its timing and
+  proof were not taken in the run of record.
 - The units are laid out and signed off one at a time. A path between two
   units is timed at each end against the port budget (30% of the period),
   never as a whole.
