@@ -115,10 +115,6 @@ Verification
   the DAC pinned to D_base and without B. The ensemble across an interval
   change is not tested, because its notes do not say what becomes of its
   per-epoch frequencies there.
-- The gate-level rated-load case (``make gate-stamp``) takes about an hour
-  and was run on the design before the last timing and reset changes. The
-  reset case (``make gate-reset``) was run on the final netlist.
-
 Limitations
 -----------
 
