@@ -23,13 +23,6 @@ Failing tests
   against [1.1761e-14, 1.3261e-14], edf 2132.2), with every result within
   1.13e-7 of the float64 model. These are chance misses of the
   per-estimate target.
-- ``top-loop`` ``test_lock_after_lead`` in the large build: the slew that
-  removes the 20 ns lead ends in the epoch of lock before the program runs,
-  and the design takes that epoch's e_T (432 ps, measured while the slew
-  ran) as a tracking error, where the model, which sees the slew at the
-  tick, holds. The pulses then sit 10.8 to 12.3 ps from the model's, and
-  outputs 5 and 7 fall outside the 12 ps tolerance. The servo notes do not
-  say when ``tod_slewing`` is sampled.
 - ``top-ens_reset`` ``test_reset_values_quiet_pair``: with A and B free of
   noise of their own, x_AB reads the same bin for hundreds of epochs and
   both level-0 hats sit at FLOOR, so V_A + V_B is two LSB and the pair
@@ -101,8 +94,9 @@ Verification
 - ``make coverage`` starts its runs from zero instead of a random state.
   Under the coverage simulator the clock's first rise at time 0 counts as
   an edge before reset has cleared the flops, and the reset assertions of
-  the ``skd_gref`` and ``skd_pm`` checkers then fire. The random start is
-  run by ``make test``.
+  the ``skd_gref`` and ``skd_pm`` checkers fired on it. Those outputs are
+  now held low in reset, but the random start has not been tried again
+  under the coverage simulator. The random start is run by ``make test``.
 - The coarse count has no preset, so its wrap is tested at the top on a
   count that the testbench deposits in the counter and in its modulo-48
   count in cycle 1 (``make top-wrap``). The deposit also clears the flag of
@@ -115,6 +109,21 @@ Verification
   the DAC pinned to D_base and without B. The ensemble across an interval
   change is not tested, because its notes do not say what becomes of its
   per-epoch frequencies there.
+- Registered acknowledges and valids of ``skd_alu``, ``skd_avar``,
+  ``skd_dnl``, ``skd_ens``, ``skd_tod`` and ``skd_tsc`` (``s_reg_ack``,
+  ``m_fine_valid`` and the ``m_*_valid`` outputs of ``skd_tsc``) can hold a
+  drawn value in the first cycle of reset. Their checkers assert quiet only
+  from the second reset cycle, and only units in the same reset see them.
+  The outputs of ``skd_gref``, ``skd_pm``, ``skd_srv`` (but its DAC pins)
+  and the AXI ports of ``skd_csr`` are held low from the first cycle, and
+  ``make top-smoke top-axil`` pass at seeds 1 to 5.
+- The DAC pins of the servo come straight from flops and can hold a drawn
+  value in the first cycle of reset. The servo checker exempts that cycle.
+- The loop model counts a slew as seen from the slew left at the tick (16
+  bound cycles or more), not cycle by cycle, so a slew that ends within a
+  cycle of that boundary may be counted differently by the model and the
+  design.
+
 Limitations
 -----------
 
