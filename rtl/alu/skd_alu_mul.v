@@ -23,7 +23,6 @@ module skd_alu_mul (
   localparam TREE_W = 34;  // carry-save pair of one product
   localparam TOP_W = WORD_W - HALF_W;  // the top product is only needed modulo 2^32
   localparam MIDDLE = 16;  // place of the two middle products
-  localparam BLOCK_W = 8;  // block of the final adds
 
   // PRODUCT INDICES
   localparam PRODUCT_LL = 0;  // a[15:0] x b[15:0]
@@ -66,42 +65,10 @@ module skd_alu_mul (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FINAL ADDS
-  // A half is added as a carry-select adder of 8-bit blocks, because the
+  // A half is added as a carry-select adder of 8-bit blocks, because
   // synthesis otherwise builds a 32-bit ripple carry that only just fits its
-  // own estimate. Each block is added without and with a carry in, the carry
-  // in riding on a bit below the block so that the add stays a two-input one.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [BLOCK_W:0] block_add;
-    input [BLOCK_W-1:0] first;
-    input [BLOCK_W-1:0] second;
-    input carry_in;
-    reg [BLOCK_W+1:0] total;
-    begin
-      total     = {1'b0, first, carry_in} + {1'b0, second, carry_in};
-      block_add = total[BLOCK_W+1:1];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [HALF_W:0] half_add;
-    input [HALF_W-1:0] first;
-    input [HALF_W-1:0] second;
-    input carry_in;
-    reg carry;
-    reg [BLOCK_W:0] plain;
-    reg [BLOCK_W:0] carried;
-    integer block;
-    begin
-      carry = carry_in;
-      for (block = 0; block < HALF_W / BLOCK_W; block = block + 1) begin
-        plain = block_add(first[block*BLOCK_W+:BLOCK_W], second[block*BLOCK_W+:BLOCK_W], 1'b0);
-        carried = block_add(first[block*BLOCK_W+:BLOCK_W], second[block*BLOCK_W+:BLOCK_W], 1'b1);
-        half_add[block*BLOCK_W+:BLOCK_W] = carry ? carried[BLOCK_W-1:0] : plain[BLOCK_W-1:0];
-        carry = carry ? carried[BLOCK_W] : plain[BLOCK_W];
-      end
-      half_add[HALF_W] = carry;
-    end
-  endfunction
+  // own estimate.
+  `include "skd_select_add.vh"
 
   // OPERAND HALVES
   // The multiplier of each product is recoded. Every product but the top one
@@ -259,12 +226,12 @@ module skd_alu_mul (
   // STAGE E3: LOW AND HIGH ADDS
   // The high half is added both without and with a carry in, and the low
   // carry picks one in E4.
-  wire [HALF_W:0] low_sum = half_add(e3_sum_reg[HALF_W-1:0], e3_carry_reg[HALF_W-1:0], 1'b0);
+  wire [HALF_W:0] low_sum = select_add(e3_sum_reg[HALF_W-1:0], e3_carry_reg[HALF_W-1:0], 1'b0);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [HALF_W:0] high_sum = half_add(
+  wire [HALF_W:0] high_sum = select_add(
       e3_sum_reg[WORD_W-1:HALF_W], e3_carry_reg[WORD_W-1:HALF_W], 1'b0
   );
-  wire [HALF_W:0] high_sum_carry = half_add(
+  wire [HALF_W:0] high_sum_carry = select_add(
       e3_sum_reg[WORD_W-1:HALF_W], e3_carry_reg[WORD_W-1:HALF_W], 1'b1
   );
   /* verilator lint_on UNUSEDSIGNAL */

@@ -19,46 +19,7 @@ module skd_ens_check #(
   localparam [31:0] WEIGHT_ONE = 32'h4000_0000;
 
   // CARRY-SELECT ADD
-  // The add is built of 8-bit blocks, each added without and with a carry
-  // in, because the synthesis otherwise builds a 32-bit ripple carry that
-  // misses the cycle. The carry in rides on a bit below each block, so that
-  // the synthesis keeps every block a two-input add of its own.
-  localparam SELECT_W = 32;
-  localparam BLOCK_W = 8;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [BLOCK_W:0] block_add;
-    input [BLOCK_W-1:0] first;
-    input [BLOCK_W-1:0] second;
-    input carry_in;
-    reg [BLOCK_W+1:0] total;
-    begin
-      total     = {1'b0, first, carry_in} + {1'b0, second, carry_in};
-      block_add = total[BLOCK_W+1:1];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [SELECT_W-1:0] select_add;
-    input [SELECT_W-1:0] first;
-    input [SELECT_W-1:0] second;
-    input carry_in;
-    reg [SELECT_W-1:0] total;
-    reg carry;
-    reg [BLOCK_W:0] plain;
-    reg [BLOCK_W:0] carried;
-    integer block;
-    begin
-      carry = carry_in;
-      for (block = 0; block < SELECT_W / BLOCK_W; block = block + 1) begin
-        plain = block_add(first[block*BLOCK_W+:BLOCK_W], second[block*BLOCK_W+:BLOCK_W], 1'b0);
-        carried = block_add(first[block*BLOCK_W+:BLOCK_W], second[block*BLOCK_W+:BLOCK_W], 1'b1);
-        total[block*BLOCK_W+:BLOCK_W] = carry ? carried[BLOCK_W-1:0] : plain[BLOCK_W-1:0];
-        carry = carry ? carried[BLOCK_W] : plain[BLOCK_W];
-      end
-      select_add = total;
-    end
-  endfunction
+  `include "skd_select_add.vh"
 
   // SNAPSHOT
   // The weights and member states are copied at the start, so the program
@@ -77,7 +38,11 @@ module skd_ens_check #(
   wire [          WEIGHT_W-1:0] weight = weights_reg[WEIGHT_W-1:0];
   wire                          last = ({{(32 - COUNT_W) {1'b0}}, index_reg} == N_MEMBERS - 1);
   wire [                  31:0] weight_wide = {{(32 - WEIGHT_W) {1'b0}}, weight};
-  wire [                  31:0] acc_next = select_add(acc_reg, weight_wide, 1'b0);
+  // The carry out of the sum is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            SELECT_W:0] acc_sum = select_add(acc_reg, weight_wide, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                  31:0] acc_next = acc_sum[SELECT_W-1:0];
   wire                          stray_next = stray_reg | (inactive_reg[0] & |weight);
 
   always @(posedge clk) begin

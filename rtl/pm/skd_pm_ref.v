@@ -30,46 +30,7 @@ module skd_pm_ref (
   localparam OFFSET_W = `SKD_OFFSET_W;
 
   // CARRY-SELECT ADD
-  // The add is built of 8-bit blocks, each added without and with a carry
-  // in, because the synthesis otherwise builds a 32-bit ripple carry that
-  // misses the cycle. The carry in rides on a bit below each block, so that
-  // the synthesis keeps every block a two-input add of its own.
-  localparam SELECT_W = 32;
-  localparam BLOCK_W = 8;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [BLOCK_W:0] block_add;
-    input [BLOCK_W-1:0] first;
-    input [BLOCK_W-1:0] second;
-    input carry_in;
-    reg [BLOCK_W+1:0] total;
-    begin
-      total     = {1'b0, first, carry_in} + {1'b0, second, carry_in};
-      block_add = total[BLOCK_W+1:1];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [SELECT_W-1:0] select_add;
-    input [SELECT_W-1:0] first;
-    input [SELECT_W-1:0] second;
-    input carry_in;
-    reg [SELECT_W-1:0] total;
-    reg carry;
-    reg [BLOCK_W:0] plain;
-    reg [BLOCK_W:0] carried;
-    integer block;
-    begin
-      carry = carry_in;
-      for (block = 0; block < SELECT_W / BLOCK_W; block = block + 1) begin
-        plain = block_add(first[block*BLOCK_W+:BLOCK_W], second[block*BLOCK_W+:BLOCK_W], 1'b0);
-        carried = block_add(first[block*BLOCK_W+:BLOCK_W], second[block*BLOCK_W+:BLOCK_W], 1'b1);
-        total[block*BLOCK_W+:BLOCK_W] = carry ? carried[BLOCK_W-1:0] : plain[BLOCK_W-1:0];
-        carry = carry ? carried[BLOCK_W] : plain[BLOCK_W];
-      end
-      select_add = total;
-    end
-  endfunction
+  `include "skd_select_add.vh"
 
   // NOMINAL CYCLES SINCE THE LAST REFERENCE
   reg  [19:0] interval_us_reg;
@@ -119,13 +80,18 @@ module skd_pm_ref (
   reg                   have_prev_reg;
   reg [           31:0] prev_coarse_reg;
 
+  // The carry out of the span is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  SELECT_W:0] span_sum = select_add(s_ref_coarse, ~prev_coarse_reg, 1'b1);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     if (rst) begin
       r1_valid_reg <= 1'b0;
     end else begin
       r1_valid_reg <= ref_take;
     end
-    r1_span_reg    <= select_add(s_ref_coarse, ~prev_coarse_reg, 1'b1);
+    r1_span_reg    <= span_sum[SELECT_W-1:0];
     r1_nominal_reg <= nominal_reg + tick_cycles;
     r1_offset_reg  <= s_ref_offset;
     r1_time_reg    <= s_ref_time;
