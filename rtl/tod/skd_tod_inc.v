@@ -136,28 +136,20 @@ module skd_tod_inc (
   always @(*) begin
     case (state_reg)
       STATE_BASE_LO: begin
-        base_const   = BASE_FRAC[15:0];
-        rate_segment = rate_quot_full[15:0];
-      end
-      STATE_BASE_HI: begin
-        base_const   = BASE_FRAC[31:16];
-        rate_segment = rate_quot_full[31:16];
-      end
-      default: begin
-        base_const   = BASE_FRAC[47:32];
-        rate_segment = rate_quot_full[47:32];
-      end
-    endcase
-    case (state_reg)
-      STATE_BASE_LO: begin
+        base_const    = BASE_FRAC[15:0];
+        rate_segment  = rate_quot_full[15:0];
         bound_segment = bound_quot_full[15:0];
         rem_segment   = rem_quot_full[15:0];
       end
       STATE_BASE_HI: begin
+        base_const    = BASE_FRAC[31:16];
+        rate_segment  = rate_quot_full[31:16];
         bound_segment = bound_quot_full[31:16];
         rem_segment   = rem_quot_full[31:16];
       end
       default: begin
+        base_const    = BASE_FRAC[47:32];
+        rate_segment  = rate_quot_full[47:32];
         bound_segment = bound_quot_full[47:32];
         rem_segment   = rem_quot_full[47:32];
       end
