@@ -109,16 +109,6 @@ Verification
   the DAC pinned to D_base and without B. The ensemble across an interval
   change is not tested, because its notes do not say what becomes of its
   per-epoch frequencies there.
-- Registered acknowledges and valids of ``skd_alu``, ``skd_avar``,
-  ``skd_dnl``, ``skd_ens``, ``skd_tod`` and ``skd_tsc`` (``s_reg_ack``,
-  ``m_fine_valid`` and the ``m_*_valid`` outputs of ``skd_tsc``) can hold a
-  drawn value in the first cycle of reset. Their checkers assert quiet only
-  from the second reset cycle, and only units in the same reset see them.
-  The outputs of ``skd_gref``, ``skd_pm``, ``skd_srv`` (but its DAC pins)
-  and the AXI ports of ``skd_csr`` are held low from the first cycle, and
-  ``make top-smoke top-axil`` pass at seeds 1 to 5.
-- The DAC pins of the servo come straight from flops and can hold a drawn
-  value in the first cycle of reset. The servo checker exempts that cycle.
 - The loop model counts a slew as seen from the slew left at the tick (16
   bound cycles or more), not cycle by cycle, so a slew that ends within a
   cycle of that boundary may be counted differently by the model and the

@@ -80,8 +80,8 @@ module skd_alu_checker #(
   end
 
   // PORTS
-  // The outputs are registered, so they are checked from the second cycle
-  // of the first reset on, and not in the random state before it.
+  // The outputs are quiet from the first reset cycle. after_reset is a
+  // design register, so it is trusted only once a reset has been seen.
   logic reset_seen;
 
   always @(posedge clk) begin
@@ -93,9 +93,7 @@ module skd_alu_checker #(
   initial reset_seen = 1'b0;
 
   property no_transfer_in_reset;
-    @(posedge clk) reset_seen && ((rst && $past(
-        rst
-    )) || after_reset) |-> !m_ls_rd && !m_ls_wr && !s_reg_ack;
+    @(posedge clk) rst || (reset_seen && after_reset) |-> !m_ls_rd && !m_ls_wr && !s_reg_ack;
   endproperty
   assert property (no_transfer_in_reset)
   else $error("skd_alu: transfer during or just after reset");

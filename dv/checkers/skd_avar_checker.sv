@@ -43,6 +43,8 @@ module skd_avar_checker #(
   assert property (@(posedge clk) disable iff (rst) s_reg_req && live |-> ##[1:16] s_reg_ack);
   a_ack_requested :
   assert property (@(posedge clk) disable iff (rst) s_reg_ack |-> outstanding);
+  a_no_ack_in_reset :
+  assert property (@(posedge clk) rst |-> !s_reg_ack);
   a_no_ack_reset :
   assert property (@(posedge clk) rst |=> !s_reg_ack);
 

@@ -86,8 +86,12 @@ module skd_dnl_checker #(
   a_uncal_linear: assert property (
       @(posedge clk) disable iff (rst)
       m_fine_valid && m_fine_uncal |-> m_fine_fine == (26'(m_fine_code) * PERIOD_FINE) >> CODE_W);
+  a_quiet_in_reset: assert property (
+      @(posedge clk) rst |-> !m_fine_valid && !s_reg_ack && !cal_done && !cal_error
+      && fe_cal_sel == '0);
   a_quiet_after_reset: assert property (
-      @(posedge clk) rst |=> !m_fine_valid && !s_reg_ack && !cal_done && !cal_error);
+      @(posedge clk) rst |=> !m_fine_valid && !s_reg_ack && !cal_done && !cal_error
+      && fe_cal_sel == '0);
 
   // CALIBRATION CONTROL
   a_select_while_active: assert property (

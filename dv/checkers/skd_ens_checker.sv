@@ -63,6 +63,10 @@ module skd_ens_checker #(
   assert property (@(posedge clk) disable iff (rst) s_reg_req && live |-> ##[1:16] s_reg_ack);
   a_ack_requested :
   assert property (@(posedge clk) disable iff (rst) s_reg_ack |-> outstanding);
+  a_no_ack_in_reset :
+  assert property (@(posedge clk) rst |-> !s_reg_ack);
+  a_no_ack_after_reset :
+  assert property (@(posedge clk) rst |=> !s_reg_ack);
 
   // WEIGHT SUM
   // The unit's own check must agree with an independent sum, and unless a

@@ -89,9 +89,8 @@ module skd_srv_checker (
   else $error("skd_srv: slew pulse longer than one cycle");
 
   property quiet_after_reset;
-    @(posedge clk) reset_seen && (after_reset || (rst && $past(
-        rst
-    ))) |-> !loop_step_valid && !loop_slew_valid && !dac_limit && !s_reg_ack && dac_cs_n;
+    @(posedge clk) rst || (reset_seen && after_reset) |->
+        !loop_step_valid && !loop_slew_valid && !dac_limit && !s_reg_ack && dac_cs_n && !dac_sclk;
   endproperty
   assert property (quiet_after_reset)
   else $error("skd_srv: output active during or just after reset");

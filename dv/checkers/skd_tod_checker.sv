@@ -72,6 +72,8 @@ module skd_tod_checker #(
   a_err_with_ack :
   assert property (@(posedge clk) disable iff (rst) s_reg_err |-> s_reg_ack);
   a_no_ack_in_reset :
+  assert property (@(posedge clk) rst |-> !s_reg_ack);
+  a_no_ack_after_reset :
   assert property (@(posedge clk) rst |=> !s_reg_ack);
 
   // LOAD/STORE READ DATA ONLY TWO CYCLES AFTER A READ
@@ -80,6 +82,8 @@ module skd_tod_checker #(
 
   // NO PULSE IN RESET
   a_no_pulse_in_reset :
+  assert property (@(posedge clk) rst |-> pps_pulse == '0);
+  a_no_pulse_after_reset :
   assert property (@(posedge clk) rst |=> pps_pulse == '0);
 
 endmodule

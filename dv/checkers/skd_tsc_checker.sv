@@ -46,6 +46,10 @@ module skd_tsc_checker #(
     input logic to_bedge,
     input logic to_discard,
     input logic bedge_valid,
+    input logic decision_valid,
+    input logic hit_valid,
+    input logic gnss_valid,
+    input logic rec_valid,
     input logic epoch_tick,
 
     // HOST REGISTERS
@@ -239,6 +243,17 @@ module skd_tsc_checker #(
       @(posedge clk) disable iff (rst) !(route_valid && route_sample && route_decision));
   a_one_bedge_per_epoch :
   assert property (@(posedge clk) disable iff (rst) bedge_valid |-> !bedge_seen);
+
+  // RESET
+  logic outputs_quiet;
+
+  assign outputs_quiet = !stamp_valid && !decision_valid && !hit_valid && !bedge_valid
+      && !gnss_valid && !rec_valid && !reg_ack;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> outputs_quiet);
+  a_quiet_after_reset :
+  assert property (@(posedge clk) rst |=> outputs_quiet);
 
   // HOST REGISTERS
   a_ack_next_cycle :

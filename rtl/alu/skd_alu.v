@@ -399,8 +399,8 @@ module skd_alu (
     mul_rd_e4_reg  <= mul_rd_e3_reg;
   end
 
-  assign m_ls_rd = ls_rd_reg;
-  assign m_ls_wr = ls_wr_reg;
+  assign m_ls_rd = ls_rd_reg & ~rst;
+  assign m_ls_wr = ls_wr_reg & ~rst;
   assign m_ls_addr = ls_addr_reg;
   assign m_ls_wdata = ls_wdata_reg;
 
@@ -532,7 +532,7 @@ module skd_alu (
     end
   end
 
-  assign s_reg_ack   = reg_ack_reg;
+  assign s_reg_ack   = reg_ack_reg & ~rst;
   assign s_reg_err   = reg_err_reg;
   assign s_reg_rdata = reg_rdata_reg;
 

@@ -17,7 +17,7 @@ module skd_avar #(
     input  wire                       s_reg_write,
     input  wire [`SKD_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`SKD_REG_DATA_W-1:0] s_reg_wdata,
-    output reg                        s_reg_ack,
+    output wire                       s_reg_ack,
     output reg  [`SKD_REG_DATA_W-1:0] s_reg_rdata,
     output reg                        s_reg_err,
 
@@ -391,6 +391,7 @@ module skd_avar #(
   assign s_ls_rdata = rdata_reg;
 
   // HOST REGISTERS
+  wire             reg_ack;
   wire             host_restart;
   wire             host_floor_write;
   wire             host_invalid_clear;
@@ -398,6 +399,10 @@ module skd_avar #(
   wire [REG_W-1:0] host_wdata;
   wire [REG_W-1:0] invalid_count;
   wire [REG_W-1:0] missed_count;
+
+  // The acknowledge register starts from any value, so it is held low
+  // while rst is high, its first cycle included.
+  assign s_reg_ack = reg_ack & ~rst;
 
   skd_avar_host #(
       .N_TAU        (N_TAU),
@@ -411,7 +416,7 @@ module skd_avar #(
       .s_reg_write    (s_reg_write),
       .s_reg_addr     (s_reg_addr),
       .s_reg_wdata    (s_reg_wdata),
-      .s_reg_ack      (s_reg_ack),
+      .s_reg_ack      (reg_ack),
       .s_reg_rdata    (s_reg_rdata),
       .s_reg_err      (s_reg_err),
       .restart_pending(restart_pending_reg),

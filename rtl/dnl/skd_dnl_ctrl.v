@@ -256,7 +256,7 @@ module skd_dnl_ctrl #(
       assign calibrated[ch] = calibrated_reg;
       assign busy[ch] = (state_reg != S_IDLE);
       assign hit_count[COUNT_W*ch+:COUNT_W] = count_reg;
-      assign fe_cal_sel[ch] = (state_reg == S_COUNT);
+      assign fe_cal_sel[ch] = (state_reg == S_COUNT) & ~rst;
       assign cal_active[ch] = (state_reg != S_IDLE);
       assign good_vector[ch] = build_good;
       assign bad_vector[ch] = build_bad;
@@ -276,8 +276,8 @@ module skd_dnl_ctrl #(
     end
   end
 
-  assign cal_done  = cal_done_reg;
-  assign cal_error = cal_error_reg;
+  assign cal_done  = cal_done_reg & ~rst;
+  assign cal_error = cal_error_reg & ~rst;
   assign hit_drop  = hit_drop_reg;
 
 endmodule

@@ -235,7 +235,7 @@ module skd_dnl_fine #(
     out_time_reg   <= {s5_sec, s5_ns, s5_frac_reg};
   end
 
-  assign m_fine_valid   = out_valid_reg;
+  assign m_fine_valid   = out_valid_reg & ~rst;
   assign m_fine_channel = out_fields_reg[REC_W-1-:CH_W];
   assign m_fine_code    = out_fields_reg[REC_W-CH_W-1-:CODE_W];
   assign m_fine_cal     = out_fields_reg[`SKD_COARSE_W];

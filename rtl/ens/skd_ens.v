@@ -282,6 +282,12 @@ module skd_ens #(
   assign s_ls_rdata = rdata_reg;
 
   // HOST REGISTERS
+  // The acknowledge register starts from any value, so it is held low
+  // while rst is high, its first cycle included.
+  wire reg_ack;
+
+  assign s_reg_ack = reg_ack & ~rst;
+
   skd_ens_host #(
       .N_MEMBERS(N_MEMBERS),
       .WEIGHT_W (WEIGHT_W),
@@ -296,7 +302,7 @@ module skd_ens #(
       .s_reg_write (s_reg_write),
       .s_reg_addr  (s_reg_addr),
       .s_reg_wdata (s_reg_wdata),
-      .s_reg_ack   (s_reg_ack),
+      .s_reg_ack   (reg_ack),
       .s_reg_rdata (s_reg_rdata),
       .s_reg_err   (s_reg_err),
       .phase       (phase_reg),

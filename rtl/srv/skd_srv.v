@@ -338,7 +338,7 @@ module skd_srv (
   assign loop_rate = rate_reg;
   assign loop_rate_enable = enable_reg;
   // Pulse registers start from any value, so they are held low while rst
-  // is high. The DAC pins stay straight from their flops.
+  // is high.
   assign loop_step_valid = step_valid_reg & ~rst;
   assign loop_step_amount = step_amount_reg;
   assign loop_slew_valid = slew_valid_reg & ~rst;

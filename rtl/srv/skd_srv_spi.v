@@ -92,7 +92,8 @@ module skd_srv_spi #(
   end
 
   // BOARD OUTPUTS
-  // The pins come straight from flops, so they never glitch.
+  // The pins come from flops and are gated with rst, so that they idle in
+  // the first reset cycle, when the flops may still hold a drawn value.
   reg sclk_reg;
   reg mosi_reg;
   reg cs_n_reg;
@@ -110,8 +111,8 @@ module skd_srv_spi #(
   end
 
   assign busy = (state_reg != STATE_IDLE);
-  assign dac_cs_n = cs_n_reg;
-  assign dac_sclk = sclk_reg;
-  assign dac_mosi = mosi_reg;
+  assign dac_cs_n = cs_n_reg | rst;
+  assign dac_sclk = sclk_reg & ~rst;
+  assign dac_mosi = mosi_reg & ~rst;
 
 endmodule

@@ -432,7 +432,7 @@ module skd_tod_pulse (
   assign skip_count   = skip_count_reg;
   assign config_error = error_reg;
   assign skipped      = skipped_reg;
-  assign pulse        = pulse_reg;
+  assign pulse        = pulse_reg & ~rst;
   assign fine         = fine_reg;
 
 endmodule

@@ -400,7 +400,7 @@ module skd_tod_regs #(
     end
   end
 
-  assign s_reg_ack      = ack_reg;
+  assign s_reg_ack      = ack_reg & ~rst;
   assign s_reg_rdata    = rdata_reg;
   assign s_reg_err      = err_reg;
   assign s_ls_rdata     = ls_rdata_reg;

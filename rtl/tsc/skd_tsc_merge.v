@@ -155,7 +155,7 @@ module skd_tsc_merge #(
     stamp_time_reg    <= emit_time_reg;
   end
 
-  assign m_stamp_valid   = stamp_valid_reg;
+  assign m_stamp_valid   = stamp_valid_reg & ~rst;
   assign m_stamp_channel = stamp_channel_reg;
   assign m_stamp_code    = stamp_code_reg;
   assign m_stamp_cal     = stamp_cal_reg;

@@ -267,7 +267,7 @@ module skd_tsc_regs #(
     end
   end
 
-  assign s_reg_ack   = ack_reg;
+  assign s_reg_ack   = ack_reg & ~rst;
   assign s_reg_rdata = rdata_reg;
   assign s_reg_err   = err_reg;
 

@@ -215,30 +215,30 @@ module skd_tsc_route #(
   end
 
   // A COLLIDE or MISSING decision carries no record and shows zeros.
-  assign m_decision_valid   = decision_valid_reg;
+  assign m_decision_valid   = decision_valid_reg & ~rst;
   assign m_decision_kind    = decision_kind_reg;
   assign m_decision_channel = decision_record_reg ? out_channel_reg : {CH_W{1'b0}};
   assign m_decision_coarse  = decision_record_reg ? out_coarse_reg : {`SKD_COARSE_W{1'b0}};
   assign m_decision_fine    = decision_record_reg ? out_fine_reg : {`SKD_FINE_W{1'b0}};
   assign m_decision_time    = decision_record_reg ? out_time_reg : {`SKD_TIME_W{1'b0}};
 
-  assign m_hit_valid        = hit_valid_reg;
+  assign m_hit_valid        = hit_valid_reg & ~rst;
   assign m_hit_channel      = out_channel_reg;
   assign m_hit_code         = out_code_reg;
 
-  assign m_bedge_valid      = bedge_valid_reg;
+  assign m_bedge_valid      = bedge_valid_reg & ~rst;
   assign m_bedge_coarse     = out_coarse_reg;
   assign m_bedge_fine       = out_fine_reg;
   assign m_bedge_latency    = out_latency_reg;
   assign m_bedge_time       = out_time_reg;
 
-  assign m_gnss_valid       = gnss_valid_reg;
+  assign m_gnss_valid       = gnss_valid_reg & ~rst;
   assign m_gnss_coarse      = out_coarse_reg;
   assign m_gnss_fine        = out_fine_reg;
   assign m_gnss_latency     = out_latency_reg;
   assign m_gnss_time        = out_time_reg;
 
-  assign m_rec_valid        = rec_valid_reg;
+  assign m_rec_valid        = rec_valid_reg & ~rst;
   assign m_rec_time         = out_time_reg;
   assign m_rec_channel      = out_channel_reg;
   assign m_rec_flags        = out_flags_reg;
