@@ -11,7 +11,9 @@ bind skd_fifo skd_fifo_checker #(
     .m_valid(m_valid),
     .m_ready(m_ready),
     .m_data(m_data),
-    .level(level)
+    .level(level),
+    .wr_ptr(wr_ptr_reg),
+    .rd_ptr(rd_ptr_reg)
 );
 
 bind skd_ram_1rw skd_ram_1rw_checker #(

@@ -3,18 +3,21 @@ module skd_fifo_checker #(
     parameter WIDTH = 8,
     parameter DEPTH = 16
 ) (
-    input logic                   clk,
-    input logic                   rst,
-    input logic                   s_valid,
-    input logic                   s_ready,
-    input logic [      WIDTH-1:0] s_data,
-    input logic                   m_valid,
-    input logic                   m_ready,
-    input logic [      WIDTH-1:0] m_data,
-    input logic [$clog2(DEPTH):0] level
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     s_valid,
+    input logic                     s_ready,
+    input logic [        WIDTH-1:0] s_data,
+    input logic                     m_valid,
+    input logic                     m_ready,
+    input logic [        WIDTH-1:0] m_data,
+    input logic [  $clog2(DEPTH):0] level,
+    input logic [$clog2(DEPTH)-1:0] wr_ptr,
+    input logic [$clog2(DEPTH)-1:0] rd_ptr
 );
 
     localparam ADDR_W = $clog2(DEPTH);
+    localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
 
     logic              push;
     logic              pop;
@@ -35,10 +38,10 @@ module skd_fifo_checker #(
         end else begin
             if (push) begin
                 shadow[tail] <= s_data;
-                tail         <= tail + 1'b1;
+                tail         <= (tail == LAST) ? '0 : tail + 1'b1;
             end
             if (pop) begin
-                head <= head + 1'b1;
+                head <= (head == LAST) ? '0 : head + 1'b1;
             end
             count <= count + (ADDR_W + 1)'(push) - (ADDR_W + 1)'(pop);
         end
@@ -49,6 +52,14 @@ module skd_fifo_checker #(
     assert property (@(posedge clk) rst |-> !s_ready && !m_valid);
     a_empty_after_reset :
     assert property (@(posedge clk) rst |=> level == 0);
+
+    // POINTERS
+    // A depth that is not a power of two leaves pointer values past the end
+    // of the storage, where a read is undefined.
+    a_pointers_in_range :
+    assert property (@(posedge clk) disable iff (rst) wr_ptr < DEPTH && rd_ptr < DEPTH);
+    a_pointers_follow_scoreboard :
+    assert property (@(posedge clk) disable iff (rst) wr_ptr == tail && rd_ptr == head);
 
     // LEVEL
     a_level_bound :

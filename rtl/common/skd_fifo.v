@@ -19,14 +19,14 @@ module skd_fifo #(
 
     localparam ADDR_W = $clog2(DEPTH);
     localparam LEVEL_W = ADDR_W + 1;
+    localparam [ADDR_W-1:0] LAST = DEPTH[ADDR_W-1:0] - 1'b1;
+    localparam [LEVEL_W-1:0] ONE_LEFT = DEPTH[LEVEL_W-1:0] - 1'b1;
 
     // DEPTH CHECK
-    // The pointers wrap at 2^ADDR_W and full rises there, so only a power of
-    // two from 2 up works. Any other depth stops elaboration here on a module
-    // that does not exist.
+    // A depth below 2 stops elaboration here on a module that does not exist.
     generate
-        if (DEPTH < 2 || (1 << ADDR_W) != DEPTH) begin : g_depth_check
-            skd_fifo_depth_must_be_a_power_of_two_from_2 u_depth_check ();
+        if (DEPTH < 2) begin : g_depth_check
+            skd_fifo_depth_must_be_at_least_2 u_depth_check ();
         end
     endgenerate
 
@@ -56,6 +56,8 @@ module skd_fifo #(
     end
 
     // POINTERS AND LEVEL
+    // A pointer at DEPTH - 1 steps back to 0, so the depth need not be a
+    // power of two.
     always @(posedge clk) begin
         if (rst) begin
             wr_ptr_reg <= {ADDR_W{1'b0}};
@@ -65,14 +67,14 @@ module skd_fifo #(
             empty_reg  <= 1'b1;
         end else begin
             if (push) begin
-                wr_ptr_reg <= wr_ptr_reg + 1'b1;
+                wr_ptr_reg <= (wr_ptr_reg == LAST) ? {ADDR_W{1'b0}} : wr_ptr_reg + 1'b1;
             end
             if (pop) begin
-                rd_ptr_reg <= rd_ptr_reg + 1'b1;
+                rd_ptr_reg <= (rd_ptr_reg == LAST) ? {ADDR_W{1'b0}} : rd_ptr_reg + 1'b1;
             end
             if (push & ~pop) begin
                 level_reg <= level_reg + 1'b1;
-                full_reg  <= (level_reg == {1'b0, {ADDR_W{1'b1}}});
+                full_reg  <= (level_reg == ONE_LEFT);
                 empty_reg <= 1'b0;
             end else if (pop & ~push) begin
                 level_reg <= level_reg - 1'b1;

@@ -14,6 +14,8 @@ class FifoBench:
         self.depth = int(dut.DEPTH.value)
         self.expected = deque()
         self.pops = 0
+        self.both_at_full = 0
+        self.both_at_empty = 0
 
     async def start(self):
         dut = self.dut
@@ -25,33 +27,45 @@ class FifoBench:
         start_clock(dut.clk)
         await reset(dut.clk, dut.rst)
 
-    async def run(self, cycles, push_chance, pop_chance, reset_at=None):
+    async def cycle(self, valid, ready, rst=None):
         # Drive on the falling edge and sample the handshake just before the
         # rising edge, where both sides see the same values as the flops.
         dut = self.dut
+        await FallingEdge(dut.clk)
+        if rst is not None:
+            dut.rst.value = int(rst)
+        dut.s_valid.value = int(valid)
+        dut.s_data.value = random.getrandbits(self.width)
+        dut.m_ready.value = int(ready)
+        await ReadOnly()
+        self.check_outputs()
+        in_reset = int(dut.rst.value)
+        held = len(self.expected)
+        if not in_reset and valid and ready:
+            self.both_at_full += int(held == self.depth)
+            self.both_at_empty += int(held == 0)
+        push = int(dut.s_valid.value) and int(dut.s_ready.value)
+        pop = int(dut.m_valid.value) and int(dut.m_ready.value)
+        if pop:
+            assert int(dut.m_data.value) == self.expected.popleft()
+            self.pops += 1
+        if push:
+            self.expected.append(int(dut.s_data.value))
+        await RisingEdge(dut.clk)
+        if in_reset:
+            self.expected.clear()
+
+    async def run(self, cycles, push_chance, pop_chance, reset_at=None):
         for cycle in range(cycles):
-            await FallingEdge(dut.clk)
+            valid = random.random() < push_chance
+            ready = random.random() < pop_chance
+            rst = None
             if reset_at is not None and cycle == reset_at:
-                dut.rst.value = 1
-            dut.s_valid.value = int(random.random() < push_chance)
-            dut.s_data.value = random.getrandbits(self.width)
-            dut.m_ready.value = int(random.random() < pop_chance)
+                rst = 1
             if reset_at is not None and cycle == reset_at + 3:
-                dut.rst.value = 0
-                dut.s_valid.value = 1
-            await ReadOnly()
-            self.check_outputs()
-            in_reset = int(dut.rst.value)
-            push = int(dut.s_valid.value) and int(dut.s_ready.value)
-            pop = int(dut.m_valid.value) and int(dut.m_ready.value)
-            if pop:
-                assert int(dut.m_data.value) == self.expected.popleft()
-                self.pops += 1
-            if push:
-                self.expected.append(int(dut.s_data.value))
-            await RisingEdge(dut.clk)
-            if in_reset:
-                self.expected.clear()
+                rst = 0
+                valid = True
+            await self.cycle(valid, ready, rst)
 
     def check_outputs(self):
         dut = self.dut
@@ -96,3 +110,42 @@ async def reset_in_traffic(dut):
     await bench.start()
     for _ in range(8):
         await bench.run(200, 0.7, 0.4, reset_at=random.randrange(50, 150))
+
+
+@cocotb.test()
+async def push_and_pop_at_full_and_empty(dut):
+    """Push and pop together at empty and at full, with the pointers at
+    several places around the ring, then a reset while full."""
+    start_watchdog(dut.clk, 40000)
+    bench = FifoBench(dut)
+    await bench.start()
+    depth = bench.depth
+    offsets = sorted({0, 1, depth - 1} | set(random.sample(range(depth), min(depth, 6))))
+    for offset in offsets:
+        await bench.run(offset, 1.0, 0.0)
+        await bench.run(offset, 0.0, 1.0)
+        assert len(bench.expected) == 0
+        # at empty only the push is taken
+        await bench.cycle(True, True)
+        assert len(bench.expected) == 1
+        await bench.run(depth + 2, 1.0, 0.0)
+        assert len(bench.expected) == depth
+        # at full only the pop is taken, then both at depth - 1
+        await bench.cycle(True, True)
+        assert len(bench.expected) == depth - 1
+        await bench.run(2 * depth + 3, 1.0, 1.0)
+        assert len(bench.expected) == depth - 1
+        await bench.run(depth + 2, 0.0, 1.0)
+        assert len(bench.expected) == 0
+    assert bench.both_at_full >= len(offsets)
+    assert bench.both_at_empty >= len(offsets)
+
+    await bench.run(depth + 2, 1.0, 0.0)
+    assert len(bench.expected) == depth
+    await bench.cycle(True, True, rst=1)
+    await bench.cycle(True, True)
+    await bench.cycle(False, True, rst=0)
+    assert len(bench.expected) == 0
+    await bench.run(depth + 2, 1.0, 0.0)
+    await bench.run(depth + 2, 0.0, 1.0)
+    assert bench.pops > len(offsets) * 2 * depth
