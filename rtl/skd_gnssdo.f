@@ -14,7 +14,6 @@ rtl/tsc/skd_tsc.v
 rtl/tsc/skd_tsc_buffer.v
 rtl/tsc/skd_tsc_capture.v
 rtl/tsc/skd_tsc_generation.v
-rtl/tsc/skd_tsc_group_fifo.v
 rtl/tsc/skd_tsc_key.v
 rtl/tsc/skd_tsc_merge.v
 rtl/tsc/skd_tsc_regs.v

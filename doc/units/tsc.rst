@@ -29,13 +29,9 @@ tagged CAL when ``cal_active[ch]`` is high in that same cycle.
   FIFO of 4 x N_CH entries (72 in the large build). Every group in it holds
   at least one code that has not yet left the merge, and at most 4 x N_CH
   codes are held, so the FIFO never refuses a group.
-- The group FIFO is built from two shared FIFOs of power-of-two depths, a
-  head that the merge reads and a tail behind it (16 and 64 entries in the
-  large build, 16 and 16 in the small). A group goes to the head while the
-  tail is empty and the head has room, and the tail refills the head one
-  group a cycle, so the head is empty only when the tail is. The FIFO
-  refuses a group past 4 x N_CH, so that the GROUP status bit still marks a
-  broken bound, and the tail never fills below that bound (asserted).
+- The group FIFO is one shared FIFO (``skd_fifo``) of exactly 4 x N_CH
+  entries, which wraps its pointers at that depth. It refuses a group past
+  4 x N_CH, so that the GROUP status bit still marks a broken bound.
 
 Merge and stamp
 ---------------

@@ -12,7 +12,6 @@ bind skd_tsc skd_tsc_checker #(
     .accept_cal     (u_capture.in_cal_reg),
     .accept_coarse  (u_capture.in_coarse_reg),
     .group_overflow (group_overflow),
-    .group_tail_full(u_capture.u_group_fifo.tail_refused),
     .group_level    (8'(u_capture.group_level)),
     .flight_overflow(flight_overflow),
     .emit_valid     (emit_valid),

@@ -14,7 +14,6 @@ module skd_tsc_checker #(
     input logic [  N_CH-1:0] accept_cal,
     input logic [      31:0] accept_coarse,
     input logic              group_overflow,
-    input logic              group_tail_full,
     input logic [       7:0] group_level,
     input logic              flight_overflow,
     input logic              emit_valid,
@@ -153,8 +152,6 @@ module skd_tsc_checker #(
   // CAPTURE
   a_group_fifo_never_full :
   assert property (@(posedge clk) disable iff (rst) !group_overflow);
-  a_group_tail_never_full :
-  assert property (@(posedge clk) disable iff (rst) !group_tail_full);
   // Each group in the FIFO holds at least one code not yet merged.
   a_group_level_within_codes :
   assert property (@(posedge clk) disable iff (rst) int'(group_level) <= held);

@@ -108,14 +108,14 @@ module skd_tsc_capture #(
   // Every group holds at least one code that stays in its code FIFO until
   // the record leaves the merge, so CODE_DEPTH x N_CH entries never refuse a
   // group (asserted by the bound checker).
-  wire                             group_push = |accepted;
-  wire                             group_ready;
-  wire [              GROUP_W-1:0] group_head;
+  wire                         group_push = |accepted;
+  wire                         group_ready;
+  wire [          GROUP_W-1:0] group_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(GROUP_DEPTH+1)-1:0] group_level;
+  wire [$clog2(GROUP_DEPTH):0] group_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  skd_tsc_group_fifo #(
+  skd_fifo #(
       .WIDTH(GROUP_W),
       .DEPTH(GROUP_DEPTH)
   ) u_group_fifo (

@@ -1,6 +1,6 @@
 TOPLEVEL := skd_tsc
 SOURCES  := rtl/common/skd_fifo.v rtl/tsc/skd_tsc_key.v rtl/tsc/skd_tsc_step.v \
-            rtl/tsc/skd_tsc_generation.v rtl/tsc/skd_tsc_group_fifo.v rtl/tsc/skd_tsc_capture.v \
+            rtl/tsc/skd_tsc_generation.v rtl/tsc/skd_tsc_capture.v \
             rtl/tsc/skd_tsc_merge.v rtl/tsc/skd_tsc_watermark.v rtl/tsc/skd_tsc_reorder.v \
             rtl/tsc/skd_tsc_slots.v rtl/tsc/skd_tsc_buffer.v rtl/common/skd_ram_1r1w.v \
             rtl/tsc/skd_tsc_route.v rtl/tsc/skd_tsc_regs.v rtl/tsc/skd_tsc.v

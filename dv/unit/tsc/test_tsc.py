@@ -459,8 +459,8 @@ async def latency_rise(dut):
 @cocotb.test()
 async def group_backlog(dut):
     """Two cycles with every channel hit, then one channel a cycle until each
-    holds four codes: the group FIFO fills past its head FIFO and still hands
-    out every group in order and on time."""
+    holds four codes: the group FIFO builds a backlog and still hands out
+    every group in order and on time."""
     start_watchdog(dut.clk, 20000)
     bench = TscBench(dut, seed=31)
     await bench.start()
@@ -487,9 +487,10 @@ async def group_backlog(dut):
     watcher.cancel()
     bench.check(dut._log)
     assert sum(bench.model.drops) == 0, bench.model.drops
-    head_depth = int(fifo.HEAD_DEPTH.value)
-    dut._log.info("group FIFO peak %d, head FIFO %d", peak, head_depth)
-    # With six channels the merge keeps up too well to reach the tail.
+    depth = int(fifo.DEPTH.value)
+    dut._log.info("group FIFO peak %d of %d", peak, depth)
+    assert depth == 4 * bench.n_ch, f"group FIFO of {depth} entries"
+    # With six channels the merge keeps up too well to build a backlog.
     if bench.n_ch > 6:
-        assert peak > head_depth, f"group FIFO peak {peak}, head FIFO {head_depth}"
+        assert peak > 16, f"group FIFO peak {peak}"
     await check_status_clean(bench)
