@@ -265,8 +265,8 @@ reading found the cases below.
        free list of 114 slots leaks a slot and reads X about 200 cycles into
        traffic at full load.
      - high
-     - The list holds 128 entries, and the shared FIFO stops elaboration at
-       a depth that is not a power of two of at least 2. The 72-entry group
-       FIFO is built from FIFOs of 16 and 64.
-     - ``make lint``, ``make elab``; slot checker; ``unit-tsc``
-       group_backlog
+     - The shared FIFO steps its pointers back to 0 after DEPTH - 1, so it
+       works at any depth from 2 up. The list holds DEPTH + 2 entries and
+       the group FIFO 4 x N_CH.
+     - ``unit-fifo`` at depths 72 and 3; FIFO checker; slot checker;
+       ``unit-tsc`` group_backlog; proof ``formal/tsc/slots.sby``

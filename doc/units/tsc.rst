@@ -187,8 +187,8 @@ released. The RAM has DEPTH + 2 slots (114 in the large build, three
   the read, so one slot is always free, also for a record that arrives at a
   full buffer in a cycle with a natural or forced pop.
 - Slots come first from a counter of fresh slots, from 0 up to DEPTH + 1,
-  and then from a FIFO of freed slots (``skd_fifo``, 128 entries in the
-  large build). Reset clears the counter, the FIFO and the cells together,
+  and then from a FIFO of freed slots (``skd_fifo``, DEPTH + 2 entries, 114
+  in the large build). Reset clears the counter, the FIFO and the cells together,
   so the first record placed after reset (three cycles after it at the
   earliest) has a free slot and no slot is listed twice.
 

@@ -17,7 +17,8 @@ module skd_tsc_slots_formal (
   localparam ORDER_W = GEN_W + KEY_W;
   localparam SLOTS = DEPTH + 2;
   localparam SLOT_W = 3;
-  localparam LIST_DEPTH = 8;
+  localparam LIST_DEPTH = SLOTS;
+  localparam SLOT_VALUES = 1 << SLOT_W;
   localparam CELL_W = ORDER_W + SLOT_W + 3;
 
   // Reset in the first cycle and at any later one.
@@ -86,13 +87,19 @@ module skd_tsc_slots_formal (
     return u_buffer.u_reorder.cells[i*CELL_W+:ORDER_W];
   endfunction
 
+  // The list's pointers wrap at LIST_DEPTH.
+  function automatic int list_index(int offset);
+    int index = int'(list_read) + offset;
+    return (index >= LIST_DEPTH) ? index - LIST_DEPTH : index;
+  endfunction
+
   // Holders of each slot: not yet handed out since reset, a valid cell, the
   // read stage, or an entry of the list.
-  logic [3:0] holders    [LIST_DEPTH];
+  logic [3:0] holders    [SLOT_VALUES];
   logic       stray_slot;
   always_comb begin
     stray_slot = 1'b0;
-    for (int s = 0; s < LIST_DEPTH; s++) begin
+    for (int s = 0; s < SLOT_VALUES; s++) begin
       holders[s] = (s >= fresh) && (s < SLOTS) ? 4'd1 : 4'd0;
     end
     for (int i = 0; i < DEPTH; i++) begin
@@ -101,11 +108,11 @@ module skd_tsc_slots_formal (
     if (out_valid) holders[out_slot] = holders[out_slot] + 4'd1;
     for (int j = 0; j < LIST_DEPTH; j++) begin
       if (j < list_level) begin
-        holders[u_buffer.u_slots.u_list.storage[3'(list_read+j)]] =
-            holders[u_buffer.u_slots.u_list.storage[3'(list_read+j)]] + 4'd1;
+        holders[u_buffer.u_slots.u_list.storage[list_index(j)]] =
+            holders[u_buffer.u_slots.u_list.storage[list_index(j)]] + 4'd1;
       end
     end
-    for (int s = SLOTS; s < LIST_DEPTH; s++) begin
+    for (int s = SLOTS; s < SLOT_VALUES; s++) begin
       if (holders[s] != 4'd0) stray_slot = 1'b1;
     end
   end
@@ -130,7 +137,8 @@ module skd_tsc_slots_formal (
       assert (fresh <= SLOTS);
 
       // helpers: the list's pointers agree with its level
-      assert (3'(list_read + list_level) == u_buffer.u_slots.u_list.wr_ptr_reg);
+      assert (list_read < LIST_DEPTH);
+      assert (list_index(int'(list_level)) == int'(u_buffer.u_slots.u_list.wr_ptr_reg));
       assert (list_level <= LIST_DEPTH);
       assert (u_buffer.u_slots.u_list.full_reg == (list_level == LIST_DEPTH));
       assert (u_buffer.u_slots.u_list.empty_reg == (list_level == 0));

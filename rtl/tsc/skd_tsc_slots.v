@@ -16,7 +16,7 @@ module skd_tsc_slots #(
 );
 
   localparam FRESH_W = $clog2(SLOTS + 1);
-  localparam LIST_DEPTH = 1 << SLOT_W;
+  localparam LIST_DEPTH = SLOTS;
   localparam [FRESH_W-1:0] ALL_FRESH_USED = SLOTS[FRESH_W-1:0];
 
   // SLOT WIDTH CHECK
@@ -42,8 +42,8 @@ module skd_tsc_slots #(
   end
 
   // FREED SLOTS
-  // The list holds at most SLOTS entries and is sized to a power of two, so
-  // it never refuses a slot (asserted by the bound checker).
+  // The list has room for every slot, so it never refuses one (asserted by
+  // the bound checker).
   /* verilator lint_off UNUSEDSIGNAL */
   wire              list_ready;  // read by the bound checker
   wire              list_valid;  // read by the bound checker
