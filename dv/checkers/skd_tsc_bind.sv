@@ -56,8 +56,8 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
 ) u_skd_tsc_reorder_checker (
     .clk          (clk),
     .rst          (rst),
-    .s_valid      (s_valid),
-    .s_key        (s_key),
+    .s_valid      (in_valid_reg),
+    .s_key        (in_key_reg),
     .watermark    (watermark),
     .valid_reg    (valid_reg),
     .cells        (cells),
@@ -72,7 +72,8 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
     .m_valid      (m_valid),
     .m_key        (m_key),
     .m_sample     (m_sample),
-    .head_due_reg (head_due_reg)
+    .head_due_reg (head_due_reg),
+    .ahead_reg    (ahead_reg)
 );
 
 bind skd_tsc_buffer skd_tsc_slots_checker #(
@@ -90,5 +91,6 @@ bind skd_tsc_buffer skd_tsc_slots_checker #(
     .list_valid   (u_slots.list_valid),
     .list_ready   (u_slots.list_ready),
     .level        (level),
+    .staged       (u_reorder.in_valid_reg),
     .release_valid(release_valid)
 );

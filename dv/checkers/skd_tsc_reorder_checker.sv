@@ -25,7 +25,8 @@ module skd_tsc_reorder_checker #(
     input logic                    m_valid,
     input logic [ GEN_W+KEY_W-1:0] m_key,
     input logic                    m_sample,
-    input logic                    head_due_reg
+    input logic                    head_due_reg,
+    input logic [       DEPTH-1:0] ahead_reg
 );
 
   localparam ORDER_W = GEN_W + KEY_W;
@@ -119,6 +120,18 @@ module skd_tsc_reorder_checker #(
   assert property (@(posedge clk) disable iff (rst) key_sum == cell_sum);
   a_tag_count :
   assert property (@(posedge clk) disable iff (rst) tag_count_reg == gated);
+
+  // INSERT POSITION
+  // The thermometer formed a cycle ahead equals a compare of the record now
+  // inserted with the cells as they are now.
+  logic [DEPTH-1:0] ahead_fresh;
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      ahead_fresh[i] = valid_reg[i] && at_or_before(cells[i*CELL_W+:ORDER_W], s_key);
+    end
+  end
+  a_ahead_matches_compare :
+  assert property (@(posedge clk) disable iff (rst) ahead_reg == ahead_fresh);
 
   // GENERATIONS
   // The head leaves ahead of every held record, and no held record is two

@@ -14,6 +14,7 @@ module skd_tsc_slots_checker #(
     input logic               list_valid,
     input logic               list_ready,
     input logic [LEVEL_W-1:0] level,
+    input logic               staged,
     input logic               release_valid
 );
 
@@ -43,10 +44,11 @@ module skd_tsc_slots_checker #(
   // The RAM must never see a read and a write of one slot on one edge.
   a_no_read_write_same_slot :
   assert property (@(posedge clk) disable iff (rst) alloc && free |-> alloc_slot != free_slot);
-  // Every slot held by a cell or by the read stage is owned, and no other.
+  // Every slot held by a cell, the input stage or the read stage is owned,
+  // and no other.
   a_owned_count :
   assert property (@(posedge clk) disable iff (rst) $countones(
       owned
-  ) == int'(level) + int'(release_valid));
+  ) == int'(level) + int'(staged) + int'(release_valid));
 
 endmodule

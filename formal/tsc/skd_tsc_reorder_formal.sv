@@ -74,6 +74,21 @@ module skd_tsc_reorder_formal (
       .stray         (stray)
   );
 
+  // ARRIVAL AT THE CELLS
+  // A record is inserted a cycle after it is presented, against the watermark
+  // and gate of the insert cycle, so the arrival contract below applies to
+  // the record one cycle after the inputs carried it.
+  logic       arrive_valid;
+  logic [5:0] arrive_key;
+  logic       arrive_watch;
+  logic       arrive_gate;
+  always_ff @(posedge clk) begin
+    arrive_valid <= s_valid && !rst;
+    arrive_key   <= s_key;
+    arrive_watch <= s_watch;
+    arrive_gate  <= s_gate;
+  end
+
   // ENVIRONMENT
   logic [5:0] watermark_before;
   logic [5:0] gate_end_before;
@@ -86,9 +101,9 @@ module skd_tsc_reorder_formal (
     gate_end_before  <= gate_end_key;
     gate_before      <= gate_active;
   end
-  assign gate_lead = gate_end_key - s_key;
+  assign gate_lead = gate_end_key - arrive_key;
   // Arrivals are placed against the watermark of the cycle before.
-  assign lead = s_key - watermark_before;
+  assign lead = arrive_key - watermark_before;
   assign step = watermark - watermark_before;
 
   // WATCHED RECORD (the one arrival with the payload bit set)
@@ -103,7 +118,7 @@ module skd_tsc_reorder_formal (
   logic [5:0] last_key;
   logic [2:0] since_last;
 
-  assign watch_arrive = !rst && s_valid && s_watch;
+  assign watch_arrive = !rst && arrive_valid && arrive_watch;
   assign watch_pop = !rst && u_reorder.pop && u_reorder.cells[ORDER_W];
 
   always_comb begin
@@ -132,7 +147,7 @@ module skd_tsc_reorder_formal (
       if (!m_valid && since_last != 3'd7) since_last <= since_last + 3'd1;
       if (watch_arrive) begin
         watch_in  <= 1'b1;
-        watch_key <= s_key;
+        watch_key <= arrive_key;
       end
       if (watch_pop) watch_out <= 1'b1;
       if (watch_in && !watch_out && at_or_before(watch_key, watermark) && watch_due != 4'hF)
@@ -196,6 +211,10 @@ module skd_tsc_reorder_formal (
       `invariant(u_reorder.tag_count_reg == gated);
       `invariant(watch_in || !watch_out);
       `invariant(u_reorder.head_due_reg == head_due);
+      `invariant(u_reorder.in_valid_reg == arrive_valid);
+      `invariant(u_reorder.in_key_reg == {2'b00, arrive_key});
+      `invariant(u_reorder.in_payload_reg == arrive_watch);
+      `invariant(u_reorder.in_gate_reg == arrive_gate);
       if (gated != 3'd0) `invariant(gate_before && !u_reorder.done_reg);
       if (gate_before && !u_reorder.done_reg && !second)
         `invariant(at_or_before(watermark_before, gate_end_before));
@@ -204,6 +223,9 @@ module skd_tsc_reorder_formal (
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_cell
     always_comb begin
+      // the thermometer formed a cycle ahead
+      if (!first)
+        `invariant(u_reorder.ahead_reg[i] == (cell_valid[i] && at_or_before(cell_key[i], arrive_key)));
       if (!first && cell_valid[i]) begin
         `invariant(cell_gen[i] == 2'd0);
         `invariant(in_window(cell_key[i], watermark_before));
@@ -230,14 +252,14 @@ module skd_tsc_reorder_formal (
 
   always_comb begin
     if (!rst) begin
-      if (s_valid) assume (lead < LEAD);
+      if (arrive_valid) assume (lead < LEAD);
       // The gate stays open with its end held until its decision, and a
       // record tagged in it lies at or before its end.
       if (!first && gate_before && gate_active) assume (gate_end_key == gate_end_before);
       if (!first && gate_before && !u_reorder.done_reg) assume (gate_active);
-      if (s_valid && s_gate) assume (gate_lead < GATE);
+      if (arrive_valid && arrive_gate) assume (gate_lead < GATE);
       if (!first) assume (step <= STEP);
-      assume (!(s_valid && level == DEPTH));
+      assume (!(arrive_valid && level == DEPTH));
       assume (!(watch_arrive && watch_in));
 `ifdef PROGRESS
       assume (!gate_active);

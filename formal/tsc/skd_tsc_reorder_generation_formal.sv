@@ -92,6 +92,21 @@ module skd_tsc_reorder_generation_formal (
     return ahead == 2'd1;
   endfunction
 
+  // ARRIVAL AT THE CELLS
+  // A record is inserted a cycle after it is presented, against the watermark
+  // and gate of the insert cycle, so the arrival contract below applies to
+  // the record one cycle after the inputs carried it.
+  logic               arrive_valid;
+  logic [ORDER_W-1:0] arrive_key;
+  logic               arrive_watch;
+  logic               arrive_gate;
+  always_ff @(posedge clk) begin
+    arrive_valid <= s_valid && !rst;
+    arrive_key   <= s_key;
+    arrive_watch <= s_watch;
+    arrive_gate  <= s_gate;
+  end
+
   // ENVIRONMENT
   // Records of the next generation can arrive while the watermark is still
   // in the older one. They lie within LEAD of a base key, chosen freely for
@@ -108,7 +123,7 @@ module skd_tsc_reorder_generation_formal (
   logic               generation_changes;
 
   assign mark_gen = gen_of(watermark_before);
-  assign arrival_gen = gen_of(s_key) - mark_gen;
+  assign arrival_gen = gen_of(arrive_key) - mark_gen;
   assign watermark_gen_step = gen_of(watermark) - mark_gen;
   assign generation_changes = !first && watermark_gen_step == 2'd1;
 
@@ -165,7 +180,7 @@ module skd_tsc_reorder_generation_formal (
   logic               watch_pop;
   logic               other_pop;
 
-  assign watch_arrive = !rst && s_valid && s_watch;
+  assign watch_arrive = !rst && arrive_valid && arrive_watch;
   assign watch_pop = !rst && u_reorder.pop && u_reorder.cells[ORDER_W];
   assign other_pop = !rst && u_reorder.pop && !u_reorder.cells[ORDER_W];
 
@@ -176,7 +191,7 @@ module skd_tsc_reorder_generation_formal (
     end else begin
       if (watch_arrive) begin
         watch_in  <= 1'b1;
-        watch_key <= s_key;
+        watch_key <= arrive_key;
       end
       if (watch_pop) watch_out <= 1'b1;
     end
@@ -200,6 +215,10 @@ module skd_tsc_reorder_generation_formal (
       assert (u_reorder.tag_count_reg == gated);
       assert (watch_in || !watch_out);
       assert (u_reorder.head_due_reg == head_due);
+      assert (u_reorder.in_valid_reg == arrive_valid);
+      assert (u_reorder.in_key_reg == arrive_key);
+      assert (u_reorder.in_payload_reg == arrive_watch);
+      assert (u_reorder.in_gate_reg == arrive_gate);
       assert (!(older_held && newer_held));
       if (gated != 3'd0) assert (gate_before && !u_reorder.done_reg);
       if (gate_before && !u_reorder.done_reg && !second)
@@ -212,6 +231,8 @@ module skd_tsc_reorder_generation_formal (
     assign cell_gen_step = gen_of(cell_order[i]) - mark_gen;
 
     always_comb begin
+      // the thermometer formed a cycle ahead
+      if (!first) assert (u_reorder.ahead_reg[i] == (cell_valid[i] && at_or_before(cell_order[i], arrive_key)));
       if (!first && cell_valid[i]) begin
         assert (cell_gen_step != 2'd2);
         if (cell_gen_step == 2'd0)
@@ -232,10 +253,10 @@ module skd_tsc_reorder_generation_formal (
     if (!rst) begin
       // Arrivals are placed against the watermark of the cycle before, in
       // its generation or the next one.
-      if (s_valid) begin
+      if (arrive_valid) begin
         assume (arrival_gen == 2'd0 || arrival_gen == 2'd1);
-        if (arrival_gen == 2'd0) assume (6'(key_of(s_key) - key_of(watermark_before)) < LEAD);
-        if (arrival_gen == 2'd1) assume (6'(key_of(s_key) - base) < LEAD);
+        if (arrival_gen == 2'd0) assume (6'(key_of(arrive_key) - key_of(watermark_before)) < LEAD);
+        if (arrival_gen == 2'd1) assume (6'(key_of(arrive_key) - base) < LEAD);
       end
 
       // The watermark moves forward by at most STEP in its generation, or
@@ -251,7 +272,7 @@ module skd_tsc_reorder_generation_formal (
       // moves a generation ahead while a record two generations behind
       // would remain.
       if (older_held) assume (!generation_changes);
-      if (older_held && s_valid) assume (arrival_gen == 2'd0);
+      if (older_held && arrive_valid) assume (arrival_gen == 2'd0);
 
       // The gate end takes the generation in force when the gate opens, and
       // it holds, and the gate stays open, until the decision. A record
@@ -261,12 +282,12 @@ module skd_tsc_reorder_generation_formal (
       end
       if (!first && gate_before && gate_active) assume (gate_end_key == gate_end_before);
       if (!first && gate_before && !u_reorder.done_reg) assume (gate_active);
-      if (s_valid && s_gate) begin
-        assume (gen_of(s_key) == gen_of(gate_end_key));
-        assume (6'(key_of(gate_end_key) - key_of(s_key)) < GATE);
+      if (arrive_valid && arrive_gate) begin
+        assume (gen_of(arrive_key) == gen_of(gate_end_key));
+        assume (6'(key_of(gate_end_key) - key_of(arrive_key)) < GATE);
       end
 
-      assume (!(s_valid && level == DEPTH));
+      assume (!(arrive_valid && level == DEPTH));
       assume (!(watch_arrive && watch_in));
 
       // While the watched record is held, every record that leaves is at or

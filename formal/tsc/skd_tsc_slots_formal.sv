@@ -15,7 +15,7 @@ module skd_tsc_slots_formal (
   localparam GEN_W = 1;
   localparam KEY_W = 4;
   localparam ORDER_W = GEN_W + KEY_W;
-  localparam SLOTS = DEPTH + 2;
+  localparam SLOTS = DEPTH + 3;
   localparam SLOT_W = 3;
   localparam LIST_DEPTH = 8;
   localparam CELL_W = ORDER_W + SLOT_W + 3;
@@ -67,12 +67,16 @@ module skd_tsc_slots_formal (
   // STATE OF THE SLOTS
   logic [ DEPTH-1:0] valid;
   logic [  SLOT_W:0] fresh;
+  logic              staged;
+  logic [SLOT_W-1:0] staged_slot;
   logic              out_valid;
   logic [SLOT_W-1:0] out_slot;
   logic [  SLOT_W:0] list_level;
   logic [SLOT_W-1:0] list_read;
   assign valid = u_buffer.u_reorder.valid_reg;
   assign fresh = {1'b0, u_buffer.u_slots.fresh_reg};
+  assign staged = u_buffer.u_reorder.in_valid_reg;
+  assign staged_slot = u_buffer.u_reorder.in_payload_reg;
   assign out_valid = u_buffer.u_reorder.out_valid_reg;
   assign out_slot = u_buffer.u_reorder.out_cell_reg[ORDER_W+:SLOT_W];
   assign list_level = u_buffer.u_slots.u_list.level_reg;
@@ -87,7 +91,7 @@ module skd_tsc_slots_formal (
   endfunction
 
   // Holders of each slot: not yet handed out since reset, a valid cell, the
-  // read stage, or an entry of the list.
+  // input stage, the read stage, or an entry of the list.
   logic [3:0] holders    [LIST_DEPTH];
   logic       stray_slot;
   always_comb begin
@@ -98,6 +102,7 @@ module skd_tsc_slots_formal (
     for (int i = 0; i < DEPTH; i++) begin
       if (valid[i]) holders[cell_slot(i)] = holders[cell_slot(i)] + 4'd1;
     end
+    if (staged) holders[staged_slot] = holders[staged_slot] + 4'd1;
     if (out_valid) holders[out_slot] = holders[out_slot] + 4'd1;
     for (int j = 0; j < LIST_DEPTH; j++) begin
       if (j < list_level) begin
@@ -126,7 +131,9 @@ module skd_tsc_slots_formal (
       end
       for (int i = 0; i < DEPTH; i++) begin
         if (valid[i]) assert (cell_key(i) < (1 << (KEY_W - 1)));
+        assert (u_buffer.u_reorder.ahead_reg[i] == (valid[i] && cell_key(i) <= u_buffer.u_reorder.in_key_reg));
       end
+      assert (u_buffer.u_reorder.in_key_reg < (1 << (KEY_W - 1)));
       assert (fresh <= SLOTS);
 
       // helpers: the list's pointers agree with its level

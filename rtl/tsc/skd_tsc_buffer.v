@@ -39,10 +39,11 @@ module skd_tsc_buffer #(
 
   localparam ORDER_W = GEN_W + KEY_W;
 
-  // A released slot is read in the cycle after its pop and can be written
-  // again one cycle later, so the cells and the read hold DEPTH + 1 slots at
-  // most and one more is always free for an arrival.
-  localparam SLOTS = DEPTH + 2;
+  // A slot is taken when its record arrives, a cycle before the insert. A
+  // released slot is read in the cycle after its pop and can be written
+  // again one cycle later, so the cells, the input stage and the read hold
+  // DEPTH + 2 slots at most and one more is always free for an arrival.
+  localparam SLOTS = DEPTH + 3;
   localparam SLOT_W = $clog2(SLOTS);
 
   // SLOTS
@@ -64,6 +65,29 @@ module skd_tsc_buffer #(
       .free_slot (release_slot)
   );
 
+  // WATERMARK AND GATE OF THE INSERT CYCLE
+  // The cells insert a record a cycle after it arrives. The watermark and the
+  // gate are delayed with it, so the buffer releases against the watermark
+  // that the record was placed against. With the watermark of the arrival
+  // cycle, a head due only against it could leave ahead of a late record
+  // placed at the previous watermark.
+  reg [ORDER_W-1:0] watermark_reg;
+  reg               gate_active_reg;
+  reg [ORDER_W-1:0] gate_end_key_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gate_active_reg <= 1'b0;
+    end else begin
+      gate_active_reg <= gate_active;
+    end
+  end
+
+  always @(posedge clk) begin
+    watermark_reg    <= watermark;
+    gate_end_key_reg <= gate_end_key;
+  end
+
   // SORTED CELLS
   wire [ORDER_W-1:0] release_key;
   wire               release_sample;
@@ -83,9 +107,9 @@ module skd_tsc_buffer #(
       .s_key         (s_key),
       .s_payload     (alloc_slot),
       .s_gate        (s_gate),
-      .watermark     (watermark),
-      .gate_active   (gate_active),
-      .gate_end_key  (gate_end_key),
+      .watermark     (watermark_reg),
+      .gate_active   (gate_active_reg),
+      .gate_end_key  (gate_end_key_reg),
       .m_valid       (release_valid),
       .m_key         (release_key),
       .m_payload     (release_slot),

@@ -8,7 +8,7 @@ module skd_tsc_reorder #(
     input wire clk,
     input wire rst,
 
-    // ARRIVING RECORDS, keys {generation, key}
+    // ARRIVING RECORDS, keys {generation, key}, a cycle ahead of the insert
     input wire                   s_valid,
     input wire [GEN_W+KEY_W-1:0] s_key,
     input wire [  PAYLOAD_W-1:0] s_payload,
@@ -88,9 +88,32 @@ module skd_tsc_reorder #(
     end
   endfunction
 
+  // INPUT STAGE
+  // A record waits here for one cycle while its key is compared with the
+  // cells, so the insert starts from a registered thermometer. The watermark
+  // and the gate inputs belong to the insert cycle.
+  reg                 in_valid_reg;
+  reg [  ORDER_W-1:0] in_key_reg;
+  reg [PAYLOAD_W-1:0] in_payload_reg;
+  reg                 in_gate_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_key_reg     <= s_key;
+    in_payload_reg <= s_payload;
+    in_gate_reg    <= s_gate;
+  end
+
   // INCOMING RECORD
-  wire tag_in = s_valid & s_gate & gate_active & ~done_reg;
-  wire [CELL_W-1:0] incoming = {2'b00, tag_in, s_payload, s_key};
+  wire tag_in = in_valid_reg & in_gate_reg & gate_active & ~done_reg;
+  wire [CELL_W-1:0] incoming = {2'b00, tag_in, in_payload_reg, in_key_reg};
 
   // RELEASE
   // The pop is decided a cycle ahead against the watermark of that cycle,
@@ -101,7 +124,7 @@ module skd_tsc_reorder #(
   wire head_gate = head[GATE_BIT];
   wire full = (level_reg == DEPTH[LEVEL_W-1:0]);
   wire natural_pop = valid_reg[0] & head_due_reg & ~head_gate;
-  wire forced_pop = full & s_valid & ~natural_pop;
+  wire forced_pop = full & in_valid_reg & ~natural_pop;
   wire pop = natural_pop | forced_pop;
 
   // DECISION
@@ -114,16 +137,31 @@ module skd_tsc_reorder #(
 
   // INSERT POSITION
   // Cells are sorted, so "at or before the incoming key" is a thermometer
-  // code and each cell only looks at its neighbours.
-  wire [DEPTH:0] ahead;
-  assign ahead[DEPTH] = 1'b0;
+  // code and each cell only looks at its neighbours. The thermometer of the
+  // record in the input stage is registered: in the cycle before, its key is
+  // compared with every cell and with the record then inserted, and each
+  // compare follows its source through the selects of that cycle's update.
+  reg [DEPTH-1:0] ahead_reg;
+  wire [DEPTH-1:0] ahead_next;
+  wire [DEPTH:0] ahead = {1'b0, ahead_reg};
+  wire [DEPTH:0] look;
+  wire look_incoming = at_or_before(in_key_reg, s_key);
+  assign look[DEPTH] = 1'b0;
 
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_compare
-      assign ahead[i] = valid_reg[i] & at_or_before(cells[i*CELL_W+KEY_LSB+:ORDER_W], s_key);
+      assign look[i] = valid_reg[i] & at_or_before(cells[i*CELL_W+KEY_LSB+:ORDER_W], s_key);
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ahead_reg <= {DEPTH{1'b0}};
+    end else begin
+      ahead_reg <= ahead_next;
+    end
+  end
 
   // DECISION FLAGS
   // The decision is applied to every cell and to the incoming record ahead of
@@ -167,10 +205,13 @@ module skd_tsc_reorder #(
 
       // One select per source, each a single gate from the compares, because
       // every select drives the whole cell word.
-      wire take_next = pop & (~s_valid | ahead[i+1]);
-      wire take_incoming = s_valid & (pop ? ~ahead[i+1] & (ahead[i] | first) : ~ahead[i] & prev_ahead);
-      wire take_prev = ~pop & s_valid & ~ahead[i] & ~prev_ahead;
-      wire take_own = pop ? s_valid & ~ahead[i+1] & ~ahead[i] & ~first : ~s_valid | ahead[i];
+      wire take_next = pop & (~in_valid_reg | ahead[i+1]);
+      wire take_incoming = in_valid_reg & (pop ? ~ahead[i+1] & (ahead[i] | first) : ~ahead[i] & prev_ahead);
+      wire take_prev = ~pop & in_valid_reg & ~ahead[i] & ~prev_ahead;
+      wire take_own = pop ? in_valid_reg & ~ahead[i+1] & ~ahead[i] & ~first : ~in_valid_reg | ahead[i];
+
+      // the next record's compare, taken from the same source as the cell
+      wire look_prev = (i == 0) ? look_incoming : look[(i==0)?0 : i-1];
 
       wire [CELL_W-1:0] cell_next = ({CELL_W{take_next}} & next_cell)
           | ({CELL_W{take_incoming}} & incoming_settled)
@@ -180,6 +221,8 @@ module skd_tsc_reorder #(
           | (take_own & valid_reg[i]);
 
       assign cells[i*CELL_W+:CELL_W] = cell_reg;
+      assign ahead_next[i] = (take_next & look[i+1]) | (take_incoming & look_incoming)
+          | (take_prev & look_prev) | (take_own & look[i]);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -200,8 +243,8 @@ module skd_tsc_reorder #(
   // to the front, or the head itself.
   wire due_head = at_or_before(cells[KEY_LSB+:ORDER_W], watermark);
   wire due_second = at_or_before(cells[CELL_W+KEY_LSB+:ORDER_W], watermark);
-  wire due_incoming = at_or_before(s_key, watermark);
-  wire incoming_first = s_valid & (pop ? ~ahead[1] : ~ahead[0]);
+  wire due_incoming = at_or_before(in_key_reg, watermark);
+  wire incoming_first = in_valid_reg & (pop ? ~ahead[1] : ~ahead[0]);
   reg  head_due_next;
 
   always @(*) begin
@@ -229,7 +272,7 @@ module skd_tsc_reorder #(
       tag_count_reg <= {LEVEL_W{1'b0}};
       done_reg      <= 1'b0;
     end else begin
-      level_reg     <= level_reg + s_valid - pop;
+      level_reg     <= level_reg + in_valid_reg - pop;
       tag_count_reg <= decide ? {LEVEL_W{1'b0}} : tag_count;
       if (decide) begin
         done_reg <= 1'b1;
@@ -259,7 +302,7 @@ module skd_tsc_reorder #(
       decision_valid_reg <= decide & ~one_tagged;
       decision_kind_reg  <= many_tagged ? KIND_COLLIDE : (one_tagged ? KIND_SAMPLE : KIND_MISSING);
       overflow_reg       <= forced_pop;
-      stray_reg          <= s_valid & s_gate & ~tag_in;
+      stray_reg          <= in_valid_reg & in_gate_reg & ~tag_in;
     end
   end
 

@@ -83,11 +83,13 @@ class PopMonitor:
         self.task = cocotb.start_soon(self.watch(dut.clk))
 
     async def watch(self, clk):
+        # The cells insert a record one cycle after it reaches the reorder
+        # inputs, so the input stage is the arrival that meets the full row.
         while True:
             await RisingEdge(clk)
             await ReadOnly()
             reorder = self.reorder
-            if int(reorder.s_valid.value) and int(reorder.level_reg.value) == self.depth:
+            if int(reorder.in_valid_reg.value) and int(reorder.level_reg.value) == self.depth:
                 if int(reorder.natural_pop.value):
                     self.natural += 1
                 elif int(reorder.forced_pop.value):
