@@ -493,3 +493,111 @@ async def group_backlog(dut):
     if bench.n_ch > 6:
         assert peak > head_depth, f"group FIFO peak {peak}, head FIFO {head_depth}"
     await check_status_clean(bench)
+
+
+def late_sides(stream, late, held):
+    """For each late record, the held records that leave ahead of it."""
+    order = {(ch, t): i for i, (ch, t, _) in enumerate(stream)}
+    return [sorted(t for t in held if order[(HELD_CHANNEL, t)] < order[(LATE_CHANNEL, r)])
+            for r in late]
+
+
+LATE_CHANNEL = 2
+HELD_CHANNEL = 3
+
+
+@cocotb.test()
+async def hold_end_late(dut):
+    """Late records while the watermark moves at the end of a latency hold.
+
+    A late record takes the watermark it was compared with as its key and
+    leaves behind the records at or before that key only. In the first part
+    the hold ends as the bound catches up, with late records every other
+    cycle and held records one period apart just past the watermark. In the
+    second part the hold ends with the latency load removed, so the watermark
+    jumps forward by 16 periods in one cycle. One late record, at a different
+    cycle around the jump in each round, must then leave ahead of all the
+    held records that lie inside the jump or behind all of them."""
+    start_watchdog(dut.clk, 20000)
+    bench = TscBench(dut, seed=31)
+    await bench.start()
+    bench.enable_all()
+    await bench.reg_idle()
+    await bench.run(200)
+
+    # Watermark estimate from the specification: T three cycles back, the
+    # floor and watermark stages, a margin of 5 periods and lat_max. It only
+    # places the held records, with several periods to spare either side.
+    def watermark_estimate(cycle, lat_max):
+        return tod(bench.t0, cycle - 7) - 5 * PERIOD_FINE - lat_max
+
+    load = 16 * PERIOD_FINE
+    late = []
+    held = []
+
+    # Hold ending as the bound catches up
+    start = bench.cycle
+    bench.latency[0] = load
+    frozen = watermark_estimate(start, 0)
+    first_held = []
+    for k in range(12):
+        time = frozen + (k + 6) * PERIOD_FINE + PERIOD_FINE // 2
+        bench.forced[start + 1 + k] = (HELD_CHANNEL, time, False)
+        first_held.append(time)
+    first_late = []
+    for k in range(14, 40, 2):
+        time = tod(bench.t0, start + k) - 300 * PERIOD_FINE
+        bench.forced[start + k] = (LATE_CHANNEL, time, False)
+        first_late.append(time)
+    await bench.run(80)
+    held += first_held
+    late += first_late
+
+    # Hold ending with the load removed, one round per late cycle
+    rounds = []
+    for offset in range(-4, 6):
+        bench.latency[0] = 0
+        await bench.run(30)
+        start = bench.cycle
+        bench.latency[0] = load
+        jump = start + 40
+        before = watermark_estimate(jump, load)
+        inside = []
+        for k in range(8):
+            time = before + (4 + k) * PERIOD_FINE + PERIOD_FINE // 3
+            bench.forced[start + 2 + k] = (HELD_CHANNEL, time, False)
+            inside.append(time)
+        time = tod(bench.t0, jump + offset) - 300 * PERIOD_FINE
+        bench.forced[jump + offset] = (LATE_CHANNEL, time, False)
+        await bench.run(jump - bench.cycle)
+        bench.latency[0] = 0
+        await bench.run(60)
+        rounds.append((offset, time, inside))
+        held += inside
+        late.append(time)
+
+    await bench.run(200)
+    stream = bench.out["stream"]
+
+    # Every record exactly once, the held ones in time order
+    want = [(LATE_CHANNEL, t) for t in late] + [(HELD_CHANNEL, t) for t in held]
+    assert sorted((ch, t) for ch, t, _ in stream) == sorted(want), \
+        f"stream: got {len(stream)}, expected {len(want)}"
+    kept = [t for ch, t, _ in stream if ch == HELD_CHANNEL]
+    assert kept == sorted(kept), "held records out of time order"
+
+    # A late record against the watermark before the jump leaves ahead of
+    # every record inside it, one against the watermark after the jump
+    # behind every one. A split means it was inserted after a record due
+    # only against a later watermark had left.
+    for offset, time, inside in rounds:
+        ahead = late_sides(stream, [time], inside)[0]
+        assert ahead in ([], sorted(inside)), \
+            f"late record {offset:+d} cycles from the jump left behind " \
+            f"{len(ahead)} of {len(inside)} records inside the jump"
+    sides = [len(late_sides(stream, [t], inside)[0]) for _, t, inside in rounds]
+    dut._log.info("records inside the jump ahead of the late record, per round: %s", sides)
+    assert 0 in sides and 8 in sides, "no round placed the late record on both sides of the jump"
+
+    status, _ = await bench.read(REG_STATUS)
+    assert status == STATUS_LATE, f"status {status:#x}"
