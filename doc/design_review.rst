@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in
 it and who worked concrete cases through it. A second review of the plan
 added the cases S1 to S6, and the move of the reorder payload into a RAM was
-reviewed the same way (P1 to P3). Each row gives the failing case, its
+reviewed the same way (P1 to P3), as was the reorder insert decided a cycle
+ahead (T1). Each row gives the failing case, its
 severity, the fix that the design carries, and the test or run that covers
 it.
 
@@ -244,9 +245,9 @@ reading found the cases below.
        wrapper and the macro model. Without it the arrival takes a live
        slot, so one record leaves twice and another is lost.
      - high
-     - The payload RAM and the free list hold DEPTH + 2 slots. A released
+     - The payload RAM and the free list hold DEPTH + 3 slots. A released
        slot is read in the cycle after its pop and is free one cycle later,
-       so cells and read stage never hold every slot.
+       so cells, input stage and read stage never hold every slot.
      - ``unit-tsc`` full_arrival_at_pop; slot checker; proof
        ``formal/tsc/slots.sby``
    * - P2
@@ -270,3 +271,33 @@ reading found the cases below.
        FIFO is built from FIFOs of 16 and 64.
      - ``make lint``, ``make elab``; slot checker; ``unit-tsc``
        group_backlog
+
+Reorder insert a cycle ahead
+----------------------------
+
+The insert position of a record is compared a cycle ahead and registered,
+so the record waits one more cycle between the watermark compare of the
+place stage and its insert. A review of this change by reading found the
+case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - A late record R is clamped to W(a) and waits while a head H with a
+       key in (W(a), W(a+1)] is judged due against W(a+1) and leaves before
+       R is inserted. R then leaves after a later key, and the checker's
+       arrival assertion fires whenever W moved during the wait, as at the
+       end of a latency hold.
+     - high
+     - The buffer delays the watermark and the loopback gate by the cycle
+       of its input stage, so it releases against the watermark that each
+       record was placed against.
+     - ``unit-tsc`` hold_end_late; reorder checker (arrival at or after
+       the watermark, release order)

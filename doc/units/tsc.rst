@@ -146,14 +146,32 @@ held.
 The buffer is a row of cells sorted on {generation, key}. A cell holds the
 order pair, the loopback tag, the SAMPLE and COLLIDE flags, a valid bit and
 the number of the slot that holds the rest of the record (see below). The
-record is placed in the cycle after the compare. It is broadcast to every
-cell, each cell compares it with its own key, and the record is placed
-behind every record at or before it, so records of equal key keep their
-arrival order.
+record is placed in the cycle after the compare and enters the cells one
+cycle later. It is placed behind every record at or before it, so records
+of equal key keep their arrival order.
+
+We decide the insert position a cycle ahead. The placed record waits one
+cycle in an input stage of the buffer. In that cycle its key is compared
+with every cell and with the record then entering the cells. Each cell
+takes its next word from the cell above, the cell below, itself or the
+entering record, and the compare of the placed key follows the cell word
+through the same select. The result is registered, so in the insert cycle
+the thermometer of "at or before the incoming key" comes from a register
+and the selects of the cell words start from flip-flops. The checker
+asserts that this registered thermometer equals a fresh compare of the
+entering record with the cells.
+
 The head leaves when it was at or before W of the previous cycle and it is
 not an undecided loopback candidate. The head leaves one cycle later than a
 compare with the current W would allow. One record enters and one leaves per
 cycle at most.
+
+The buffer delays W, ``gate_active`` and the gate end by one cycle, the
+same cycle as the input stage. It therefore releases against the watermark
+that each record was placed against. With the undelayed W, a record made
+LATE and given W of its compare cycle could enter the cells after a head
+with a key between that W and the next one had been judged due against
+the next W and left. The late record would then leave after a later key.
 
 - Depth is HOLD_CYCLES + 4 x N_CH with HOLD_CYCLES = 40 (112 cells in the
   large build, 64 in the small). A record waits for the watermark at most
@@ -168,9 +186,9 @@ cycle at most.
 - A late record sets the sticky ``LATE`` bit. It comes from a host load
   that raises a latency while the channel is enabled, or from a fault
   upstream. Nothing is lost.
-- Corrected records are compared with W one cycle after ``s_corr_valid`` and
-  placed in the buffer one cycle later. The unit ignores them in reset and
-  in the cycle after it.
+- Corrected records are compared with W one cycle after ``s_corr_valid``,
+  placed in the buffer one cycle later and enter the cells one cycle after
+  that. The unit ignores them in reset and in the cycle after it.
 
 Payload slots
 -------------
@@ -178,19 +196,20 @@ Payload slots
 The fields that only routing needs (channel, code, CAL, coarse, time, fine,
 latency, UNCAL and LAT_RANGE, 184 bits) are written to a payload RAM
 (``skd_ram_1r1w``) when the record is placed, and read back after it is
-released. The RAM has DEPTH + 2 slots (114 in the large build, three
+released. The RAM has DEPTH + 3 slots (115 in the large build, three
 128 x 64 register-file macros).
 
-- A record placed in cycle p takes a free slot in cycle p, and its cell
-  carries the slot number. The head that leaves in cycle t appears with its
+- A record placed in cycle p takes a free slot in cycle p. The input stage
+  holds the slot number in cycle p+1, and the record's cell after that. The head that leaves in cycle t appears with its
   slot in cycle t+1, when the RAM is read and the slot goes back to the free
   list. The payload arrives in cycle t+2, and the key, flags and COLLIDE and
   MISSING decisions are delayed by one cycle to stay beside it.
 - A freed slot can be taken again from cycle t+2, so a slot is never read
-  and written in the same cycle. At most DEPTH slots sit in cells and one in
-  the read, so one slot is always free, also for a record that arrives at a
-  full buffer in a cycle with a natural or forced pop.
-- Slots come first from a counter of fresh slots, from 0 up to DEPTH + 1,
+  and written in the same cycle. At most DEPTH slots sit in cells, one in
+  the input stage and one in the read, so one slot is always free, also for
+  a record that meets a full buffer in a cycle with a natural or forced
+  pop.
+- Slots come first from a counter of fresh slots, from 0 up to DEPTH + 2,
   and then from a FIFO of freed slots (``skd_fifo``, 128 entries in the
   large build). Reset clears the counter, the FIFO and the cells together,
   so the first record placed after reset (three cycles after it at the
@@ -198,7 +217,7 @@ released. The RAM has DEPTH + 2 slots (114 in the large build, three
 
 The checker keeps a bitmap of the slots in use and asserts that a slot
 handed out is free, that a slot given back is in use, and that the slots in
-use equal the cells plus the read in flight.
+use equal the cells plus the input stage and the read in flight.
 
 Loopback decision
 -----------------
@@ -295,12 +314,18 @@ Test ``step_in_flight`` applies two steps of whole seconds and a remainder
 (each moving the key back by more than 2^15 ns) with records of every
 channel in flight, and test ``latency_rise`` raises one channel's latency by
 16 periods with records in flight and checks that W holds, that LATE is set
-and that nothing is lost.
+and that nothing is lost. Test ``hold_end_late`` drives late records while
+W moves at the end of a latency hold, first as the bound catches up and
+then as the load is removed and W jumps forward by 16 periods. In each of
+ten rounds one late record arrives at a different cycle around the jump,
+and it must leave either ahead of all eight held records inside the jump
+or behind all of them. The rounds must reach both cases.
 
 Three tests of the error build aim at the payload slots, with the slot
 checker on. ``full_arrival_at_pop`` fills the buffer and then brings one
 record a cycle, so that records meet the full buffer both at natural and at
-forced pops (each case is counted and must occur). ``reset_then_full``
+forced pops (each case is counted at the input stage, where the record
+meets the cells, and must occur). ``reset_then_full``
 resets the unit with the buffer full and records in flight, then fills it
 past full again. ``first_arrival_after_reset`` drives a corrected record in
 every cycle from the end of reset and checks that the first one is placed
@@ -312,6 +337,6 @@ the large build) and checks merge order and timing.
 
 The formal harnesses in ``formal/tsc`` check capture and merge at 3
 channels, the reorder buffer at 4 cells with 6-bit keys in a single
-generation, and the payload slots at 4 cells and 6 slots with reset in any
+generation, and the payload slots at 4 cells and 7 slots with reset in any
 cycle. Their properties, assumptions and results are listed in
 formal/tsc/README.rst.
