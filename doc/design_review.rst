@@ -300,4 +300,4 @@ case below.
        of its input stage, so it releases against the watermark that each
        record was placed against.
      - ``unit-tsc`` hold_end_late; reorder checker (arrival at or after
-       the watermark, release order)
+       the watermark)
