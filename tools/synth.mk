@@ -2,6 +2,7 @@
 SYNTH_DIR      = $(BUILD)/synth
 SYNTH_SDC      = syn/skd_gnssdo.sdc
 SYNTH_THREADS ?= $(shell nproc)
+SYNTH_FOCUS   ?=
 
 # ASAP7 LIBRARIES
 # RVT cells at the slow corner (SS, 0.63 V, 100 C), as the flow's WC corner,
@@ -38,8 +39,9 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	SYNTH_TOP=$(DESIGN_TOP) SYNTH_OUT=$(SYNTH_DIR)/$* SYNTH_THREADS=$(SYNTH_THREADS) \
 	SYNTH_FILE_LISTS="$(DESIGN_FILES)" SYNTH_DEFINES="$(MACRO_DEFINE)" \
 	SYNTH_PARAMS="$(BUILD_$*)" SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-	SYNTH_MEMORY_BITS=$(SYNTH_MEMORY_BITS) SYNTH_SDC=$(SYNTH_SDC) \
+	SYNTH_MEMORY_BITS=$(SYNTH_MEMORY_BITS) SYNTH_SDC=$(SYNTH_SDC) SYNTH_FOCUS='$(SYNTH_FOCUS)' \
 	$(GATESYN) tools/synth.tcl > $(SYNTH_DIR)/$*/reports.txt 2> $(SYNTH_DIR)/$*/synth.log; \
 	echo $$? > $(SYNTH_DIR)/$*/synth.rc; echo $$SECONDS > $(SYNTH_DIR)/$*/synth.seconds
 	@$(PYTHON) tools/synth_summary.py --name "$* build" --dir $(SYNTH_DIR)/$* \
+	    $(if $(SYNTH_FOCUS),--focus '$(SYNTH_FOCUS)') \
 	    > $(SYNTH_DIR)/$*/summary.txt || { cat $(SYNTH_DIR)/$*/summary.txt; exit 1; }

@@ -104,6 +104,15 @@ puts "== endpoints"
 report_checks -path_count 1000000 -slack_max 0 -format end -as_given
 puts "== paths"
 report_checks -path_count $path_count -as_given
+# The worst path into and out of the cells named by SYNTH_FOCUS, a glob of
+# instance names (u_tsc.u_buffer.*), when it is set.
+set focus [setting SYNTH_FOCUS none]
+if {$focus ne "none"} {
+    puts "== focus_to"
+    report_checks -path_count 1 -to [get_cells -hierarchical $focus] -as_given
+    puts "== focus_from"
+    report_checks -path_count 1 -from [get_cells -hierarchical $focus] -as_given
+}
 puts "== estimate"
 report_estimate -path_count 10
 puts "== end"

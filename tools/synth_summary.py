@@ -71,6 +71,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
     parser.add_argument("--name", required=True)
+    parser.add_argument("--focus", help="instance glob of the focus reports")
     args = parser.parse_args()
     folder = pathlib.Path(args.dir)
 
@@ -156,6 +157,21 @@ def main():
             logic = ", ".join(f"{kind} {count}" for kind, count in kinds.most_common(4))
             print(f"    {path['slack']:8.1f}  {register_name(path['start'])} -> {register_name(path['end'])}")
             print(f"              {len(path['cells'])} cells: {logic}")
+
+    # The worst path into and out of the focus cells. A requested report
+    # that is missing or holds no path fails.
+    if args.focus:
+        print()
+        for section, direction in (("focus_to", "into"), ("focus_from", "out of")):
+            if section not in sections:
+                fail(f"report section missing: {section}")
+            found = parse_paths(sections[section])
+            if not found:
+                fail(f"no path {direction} {args.focus} in the {section} report")
+            path = found[0]
+            print(f"worst path {direction} {args.focus}: {path['slack']:.1f} ps, "
+                  f"{register_name(path['start'])} -> {register_name(path['end'])}, "
+                  f"{len(path['cells'])} cells")
 
     # Arrays over 4,096 bits belong in macros, and the layout flow refuses
     # them in flip-flops.
