@@ -160,6 +160,7 @@ async def test_reset_mid_traffic(dut):
     await settle(fresh)
     fresh.expect_driven()
     failures, summary = check_stream(fresh.model, fresh.stream.records,
-                                     await fresh.stream_drops())
+                                     await fresh.stream_drops(),
+                                     next_seq=await bench.read(STREAM_SEQ))
     dut._log.info(f"after reset: {summary}")
     assert not failures, "\n".join(failures[:20])
