@@ -39,18 +39,13 @@ Timing and layout
 -----------------
 
 - The large build misses 480 MHz at the slow corner in synthesis by a
-  small margin (``make synth``: WNS -28.4 ps, TNS -56.7 ps, 2 failing
-  endpoints, from the placement key register of ``skd_tsc`` through the key
-  compare and insert select into one reorder cell). Synthesis drives the
-  key's fan-out and the select nets with weak cells because its own
-  estimate of the placed design meets the clock. The same path met with
-  75.8 ps to spare in the run before the last change, which touched only the
-  phase unit, and the small build meets the clock in this run (``make
-  synth-small``, where an earlier run of the reorder change missed by 66.9
-  ps). Registered key copies per group of 4 to 7 cells were tried and
-  synthesis merges them unless they are kept, and with them kept the large
-  build missed by 14.7 to 17.9 ps. After these attempts the one-hot select
-  form stands. The layout of ``skd_tsc`` meets the clock (``make pnr``).
+  small margin (``make synth``: WNS -22.6 ps, TNS -93.0 ps, 10 failing
+  endpoints). Seven lie in the grid of ``skd_tod`` (register write data
+  into the interval decode, worst -22.6 ps) and three in the register file
+  of ``skd_alu`` (operand register into the port A hold, worst -5.0 ps).
+  The small build meets the clock (``make synth-small``), and the paths
+  into and out of the reorder buffer meet it with at least 287.3 ps to
+  spare in the large build (``make synth SYNTH_FOCUS='u_tsc.u_buffer.*'``).
 - Figures of both builds move by tens of picoseconds, at times more than
   100 ps, between closely related RTL forms, because synthesis sizes adders
   and buffers to its own layout estimate.

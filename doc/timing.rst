@@ -42,52 +42,71 @@ the same report before the closure work on area and timing beside them.
 =================================  =============  ============  ============
 Figure                             large, before  large         small
 =================================  =============  ============  ============
-Cells                              370,172        259,797       204,402
-Registers                          89,883         65,949        54,288
-Cell area                          89,449 um^2    74,119 um^2   45,228 um^2
-Setup WNS, report                  -95.8 ps       -28.4 ps      0.0 ps
-Setup TNS, report                  -1,891.6 ps    -56.7 ps      0.0 ps
-Failing endpoints, report          53             2             0
-Setup slack, layout estimate       +47 ps         +1 ps         +70 ps
+Cells                              370,172        259,800       205,252
+Registers                          89,883         66,173        54,464
+Cell area                          89,449 um^2    74,191 um^2   45,265 um^2
+Setup WNS, report                  -95.8 ps       -22.6 ps      0.0 ps
+Setup TNS, report                  -1,891.6 ps    -93.0 ps      0.0 ps
+Failing endpoints, report          53             10            0
+Worst slack, report                -95.8 ps       -22.6 ps      +67.1 ps
+Worst path into reorder buffer     (not taken)    +287.3 ps     +196.0 ps
+Worst path out of reorder buffer   (not taken)    +287.3 ps     +320.4 ps
+Setup slack, layout estimate       +47 ps         +72 ps        +74 ps
 =================================  =============  ============  ============
 
-The large build is measured by ``make synth`` and the small one by ``make
-synth-small``. The registers of the large build were cut mainly in two
-places, counted by instance in the netlist:
+The large build is measured by ``make synth SYNTH_FOCUS='u_tsc.u_buffer.*'``
+and the small one by ``make synth-small SYNTH_FOCUS='u_tsc.u_buffer.*'``.
+The focus setting adds the worst path into and out of the cells of the
+reorder buffer (``skd_tsc_buffer``), which includes the paths from the
+placement registers and the ports. In the large build both are the path
+from the delayed watermark through the loopback decision into a cell word.
+In the small build the worst path into the buffer runs from ``rst`` into the
+level of the free-slot list, and the worst path out of it from the input
+stage's valid bit through the insert selects into a cell word.
+
+The registers of the large build were cut mainly in two places, counted by
+instance in the netlist:
 
 =====================================  ========  =======
 Part (``make synth``, large)           before    now
 =====================================  ========  =======
-``skd_tsc`` reorder buffer             24,846    6,189
+``skd_tsc`` reorder buffer             24,846    6,413
 ``skd_tsc`` capture                    4,645     5,066
 ``skd_tod`` pulse outputs, all eight   10,781    4,853
-``skd_tsc`` whole unit                 32,868    14,636
+``skd_tsc`` whole unit                 32,868    14,860
 ``skd_tod`` whole unit                 17,721    11,922
 =====================================  ========  =======
 
 The reorder cells keep only the sort key, the gate flags and a slot number,
 and the records wait in a payload RAM (three ``fakeregfile_128x64``
-macros). The pulse outputs keep the seconds of their targets modulo 2^16.
+macros). The two ``skd_tsc`` rows are from the run above, and the insert
+decided a cycle ahead adds 224 of their registers: the registered
+thermometer (one bit a cell), the input stage, and the delayed watermark
+and gate. The pulse outputs keep the seconds of their targets modulo 2^16.
 The capture unit grew because its group FIFO is now built from two FIFOs of
 the shared block.
 
 Known misses
 ------------
 
-In the run of record the large build misses by 28.4 ps at two endpoints,
-both on the path from the placement key register of ``skd_tsc`` through the
-key compare and the one-hot insert select into a reorder cell. The same
-path met the clock with 75.8 ps to spare in the run before the last change,
-which touched only the phase unit, and the small build meets the clock in
-this run. Synthesis sizes the key's fan-out of about a hundred loads and
-the select nets to its own estimate of the placed design, which meets the
-clock, so the report at the ideal clock moves by tens of picoseconds, and
-at times by more than 100 ps, between closely related netlists. The
-layout of ``skd_tsc`` (``make pnr``) meets setup at the slow corner with
-191.9 ps to spare.
+In the run above the large build misses by 22.6 ps at ten endpoints, none
+of them in ``skd_tsc``. Seven lie in the grid of ``skd_tod``, from a
+register write-data bit into the interval decode (worst -22.6 ps), and
+three in the register file of ``skd_alu``, from an operand register into
+the hold of port A (worst -5.0 ps). The small build meets the clock.
+Synthesis sizes fan-out and select nets to its own estimate of the placed
+design, which meets the clock in both builds, so the report at the ideal
+clock moves by tens of picoseconds between closely related netlists.
 
-Every other path of both builds meets the clock. The paths that failed
-before this work were fixed in the RTL as listed below.
+The reorder insert path, which missed by 28.4 ps in the run before this
+one, no longer limits the clock. The insert position is now compared a
+cycle ahead and registered, and the paths into the reorder buffer meet the
+clock with 287.3 ps to spare in the large build and 196.0 ps in the small.
+The layout of ``skd_tsc`` (``make pnr``) met setup at the slow corner with
+191.9 ps to spare before this change and has not been run again.
+
+The paths that failed before this work were fixed in the RTL as listed
+below.
 
 ==================  ==========================================================
 Unit                Change
@@ -104,7 +123,8 @@ skd_lbk (sched)     gate edges added at the offset's width, record distance
 skd_pm (ref)        span since the last reference by carry select, restart
                     selected after the nominal count's add
 skd_ens (check)     weight sum by carry select
-skd_tsc (reorder)   cell update as one-hot AND-OR selects
+skd_tsc (reorder)   cell update as one-hot AND-OR selects, insert position
+                    compared a cycle ahead and registered
 ==================  ==========================================================
 
 Layout
