@@ -225,7 +225,8 @@ module skd_tsc_reorder_formal (
     always_comb begin
       // the thermometer formed a cycle ahead
       if (!first)
-        `invariant(u_reorder.ahead_reg[i] == (cell_valid[i] && at_or_before(cell_key[i], arrive_key)));
+        `invariant(u_reorder.ahead_reg[i] == (cell_valid[i] && at_or_before(
+                   cell_key[i], arrive_key)));
       if (!first && cell_valid[i]) begin
         `invariant(cell_gen[i] == 2'd0);
         `invariant(in_window(cell_key[i], watermark_before));

@@ -232,7 +232,10 @@ module skd_tsc_reorder_generation_formal (
 
     always_comb begin
       // the thermometer formed a cycle ahead
-      if (!first) assert (u_reorder.ahead_reg[i] == (cell_valid[i] && at_or_before(cell_order[i], arrive_key)));
+      if (!first)
+        assert (u_reorder.ahead_reg[i] == (cell_valid[i] && at_or_before(
+            cell_order[i], arrive_key
+        )));
       if (!first && cell_valid[i]) begin
         assert (cell_gen_step != 2'd2);
         if (cell_gen_step == 2'd0)

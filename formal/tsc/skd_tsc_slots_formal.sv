@@ -131,7 +131,9 @@ module skd_tsc_slots_formal (
       end
       for (int i = 0; i < DEPTH; i++) begin
         if (valid[i]) assert (cell_key(i) < (1 << (KEY_W - 1)));
-        assert (u_buffer.u_reorder.ahead_reg[i] == (valid[i] && cell_key(i) <= u_buffer.u_reorder.in_key_reg));
+        assert (u_buffer.u_reorder.ahead_reg[i] == (valid[i] && cell_key(
+            i
+        ) <= u_buffer.u_reorder.in_key_reg));
       end
       assert (u_buffer.u_reorder.in_key_reg < (1 << (KEY_W - 1)));
       assert (fresh <= SLOTS);
