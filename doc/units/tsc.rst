@@ -161,17 +161,17 @@ and the selects of the cell words start from flip-flops. The checker
 asserts that this registered thermometer equals a fresh compare of the
 entering record with the cells.
 
-The head leaves when it was at or before W of the previous cycle and it is
-not an undecided loopback candidate. The head leaves one cycle later than a
-compare with the current W would allow. One record enters and one leaves per
-cycle at most.
-
 The buffer delays W, ``gate_active`` and the gate end by one cycle, the
 same cycle as the input stage. It therefore releases against the watermark
 that each record was placed against. With the undelayed W, a record made
 LATE and given W of its compare cycle could enter the cells after a head
 with a key between that W and the next one had been judged due against
 the next W and left. The late record would then leave after a later key.
+
+The head leaves when it was at or before the delayed W of the previous
+cycle and it is not an undecided loopback candidate, one cycle later than
+a compare with the current delayed W would allow. One record enters and one
+leaves per cycle at most.
 
 - Depth is HOLD_CYCLES + 4 x N_CH with HOLD_CYCLES = 40 (112 cells in the
   large build, 64 in the small). A record waits for the watermark at most
