@@ -43,7 +43,8 @@ Timing and layout
   endpoints). Seven lie in the grid of ``skd_tod`` (register write data
   into the interval decode, worst -22.6 ps) and three in the register file
   of ``skd_alu`` (operand register into the port A hold, worst -5.0 ps).
-  The small build meets the clock (``make synth-small``), and the paths
+  Their RTL is unchanged from a run in which they had at least 16.3 ps to
+  spare, so the miss follows the sizing of synthesis. The small build meets the clock (``make synth-small``), and the paths
   into and out of the reorder buffer meet it with at least 287.3 ps to
   spare in the large build (``make synth SYNTH_FOCUS='u_tsc.u_buffer.*'``).
 - Figures of both builds move by tens of picoseconds, at times more than

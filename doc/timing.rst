@@ -93,10 +93,15 @@ In the run above the large build misses by 22.6 ps at ten endpoints, none
 of them in ``skd_tsc``. Seven lie in the grid of ``skd_tod``, from a
 register write-data bit into the interval decode (worst -22.6 ps), and
 three in the register file of ``skd_alu``, from an operand register into
-the hold of port A (worst -5.0 ps). The small build meets the clock.
-Synthesis sizes fan-out and select nets to its own estimate of the placed
-design, which meets the clock in both builds, so the report at the ideal
-clock moves by tens of picoseconds between closely related netlists.
+the hold of port A (worst -5.0 ps). The small build meets the clock. The
+RTL of both units is the same as in the run before this change, which we
+repeated with the same tools (``make synth`` on that tree). It gave the
+earlier figures again, with the two reorder endpoints at -28.4 ps, and no
+``skd_tod`` or ``skd_alu`` endpoint among its 30 worst paths, the last of
+which had 16.3 ps to spare. Synthesis sizes fan-out and select nets to its
+own estimate of the placed design, which meets the clock in both builds, so
+the report at the ideal clock moves by tens of picoseconds between closely
+related netlists.
 
 The reorder insert path, which missed by 28.4 ps in the run before this
 one, no longer limits the clock. The insert position is now compared a
