@@ -222,7 +222,7 @@ reason.
 - The reorder buffer holds the hold span plus the largest merge backlog
   (second review S3).
 - The reorder cells carry only what the sort and the loopback decision need,
-  and the 184-bit payload sits in a 1R1W RAM of DEPTH + 2 slots.
+  and the 184-bit payload sits in a 1R1W RAM of DEPTH + 3 slots.
   Keeping the whole record in every cell made the sorter a quarter of the
   block's flip-flops.
 - The A-B phase uses a modulo-48 count kept beside the coarse count (second
