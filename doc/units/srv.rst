@@ -33,7 +33,7 @@ F         integrator (frequency)                          2^-64 (fraction)
 g         EFC gain per DAC LSB (``EFC_GAIN``)             2^-64 per LSB
 f_A       A's frequency against the ensemble (r42)        2^-64
 D         DAC code written this epoch, D_prev the last    LSB
-a         aging slope of F                                2^-64 per epoch
+a         aging slope of F                                2^-96 per us
 ========= =============================================== =====================
 
 Fractions are shown below as real numbers (a value V in 2^-64 units is
@@ -43,7 +43,8 @@ the proportional term P by mode:
 - Tracking, e_T valid and no slew seen: u = e_T clamped to
   [-2^31, 2^31 - 1] fine units, v = u / (2^16 I), P = v / 2^(m-1) and
   F' = F + v / 2^(2m).
-- Holdover: P = 0 and F' = F + a.
+- Holdover: P = 0 and F' = F + a x ``interval_us`` (see Aging fit and
+  holdover).
 - Otherwise (acquisition, a slew seen, no valid e_T): P = 0 and F' = F. This
   includes tracking with no valid e_T, such as a missing pulse before the
   reference enters holdover.
@@ -88,18 +89,77 @@ below one LSB.
 Aging fit and holdover
 ----------------------
 
-During tracking, every epoch that updates the integrator adds f = floor(F /
-2^8) to a block of N = 2^h epochs (h = ``FIT_LOG2``, 4 to 10). With A0 the sum
-of f over the block and T the sum of its running sums, a completed block gives
-the least-squares slope
+We keep the aging slope per microsecond of elapsed time, so that it holds
+its value when the interval changes. During tracking, every epoch that
+updates the integrator adds f = floor(F / 2^8) to a block of N = 2^h epochs
+(h = ``FIT_LOG2``, 4 to 10). With A0 the sum of f over the block and T the
+sum of its running sums, a completed block gives
 
-  a = 2^8 x 6 ((N + 1) A0 - 2 T) / (N^3 - N)
+  a = 2^40 x 6 ((N + 1) A0 - 2 T) / ((N^3 - N) x ``interval_us``)
 
-(saturated to 64 bits), which is the slope of F per epoch over the last
-completed block. An epoch that does not update the integrator (no valid e_T,
-slewing, acquisition, holdover or a clamped DAC) restarts the block, so a fit
-always spans N consecutive tracking epochs. Until the first block completes
-after reset, a = 0. In holdover the integrator advances by a every epoch.
+in 2^-96 per us, saturated to 64 bits. As real numbers this is the
+least-squares slope of F per epoch over the block divided by the interval in
+microseconds. A block always lies within one interval (see Change of the
+interval below), so ``interval_us`` is the interval of all of its epochs.
+
+The block restarts, with A0, T and its epoch count cleared:
+
+- after an epoch that does not update the integrator (no valid e_T,
+  slewing, acquisition, holdover or a clamped DAC), and
+- at the start of an epoch whose tick changed the interval in force (STATUS
+  bit 1), before that epoch adds its own f.
+
+A fit therefore always spans N consecutive tracking epochs of one interval.
+Until the first block completes after reset, a = 0. A restart leaves a as
+it is.
+
+In holdover the integrator advances by a times the interval in force:
+
+  F' = F + a x ``interval_us``
+
+which in the program's units is F' = F + floor(a x ``interval_us`` / 2^32),
+exact to the LSB of F.
+
+The program forms a with the reciprocal of (N^3 - N) x ``interval_us`` from
+the ``recip`` routine and rounds toward minus infinity, so its a lies within
+a relative 2^-29 and 2 LSB of the value above. A float64 model may fit the
+slope to F itself instead of to floor(F / 2^8), because that floor moves the
+slope by less than 2^-56 per epoch.
+
+Change of the interval
+----------------------
+
+The interval in force changes at a tick on a whole second (see the epoch
+grid in the ToD notes). We call the epoch whose tick made the change the
+changeover epoch. Its program run sees the new interval I_new in INTERVAL
+and STATUS bit 1 set, while e_T and e were measured over the last epoch of
+the old interval I_old.
+
+In the changeover epoch the program first restarts the fit block and then
+runs the epoch exactly as in any other epoch, with I = I_new in every term:
+
+- Tracking: v = u / (2^16 I_new), so P and the integrator step are formed
+  for the intervals in which the new rate and code apply, which are
+  intervals of I_new.
+- Holdover: F' = F + a x I_new (in us).
+- The feed-forward f = f_A + g (D - D_prev) takes f_A as the ensemble
+  section hands it over for the changeover epoch, a fraction formed with
+  the new interval.
+
+Nothing in the servo uses I_old. The old epoch's only input is e_T (or e),
+which is a time and needs no conversion, and F, f_A, g, the rate and a are
+fractions or rates per unit of time. The servo keeps F, D_prev, a, the
+acquisition skip count and its mode across the change, and it makes no
+step or slew on account of it. The loop time constant stays tau = 2^m
+epochs, so in seconds it follows the interval.
+
+One term cannot follow the change. The rate and code written in the epoch
+before the changeover were formed with I_old and apply over the first
+interval of I_new, because a pending interval is not visible to the
+program. For that one interval the proportional term therefore moves the
+time by P x I_new instead of P x I_old. The float64 model reproduces this
+by forming each epoch's terms with the interval in force at that epoch's
+tick, as the program does.
 
 Acquisition
 -----------
@@ -133,6 +193,14 @@ Configuration registers are written into shadow copies and take effect at
 the next ``epoch_tick``, so the program always sees one consistent set. The
 ``interval_us`` input is sampled at the same tick. Host reads return the
 shadow copies. Status and counters act at once.
+
+At each tick the unit also compares ``interval_us`` with the value sampled
+at the previous tick and holds the result in STATUS bit 1 until the next
+tick. The sampled value is 0 after reset, so the first tick sets the bit,
+which restarts a block that is empty anyway. A host write of the interval
+already in force pulses ``interval_changed`` without changing
+``interval_us``. It sets no bit, and the fit block runs on, because the
+spacing of its epochs has not changed.
 
 Actuation words (load/store, see below):
 
@@ -179,7 +247,8 @@ word     name         acc.  content
 0x105    SLEW_BOUND   R     b, 2^-48/12 ns per cycle
 0x106    ACQ_THRESH   R     acquisition threshold, fine units
 0x107    INTERVAL     R     ``interval_us`` in force
-0x108    STATUS       R     0 slew seen since the previous tick
+0x108    STATUS       R     0 slew seen since the previous tick, 1 the
+                            interval in force changed at this epoch's tick
 0x109    DAC_CODE     R     the latest clamped request
 0x10A    RATE_READ    R     ``loop_rate``, sign-extended
 0x110    RATE         W     bits 31:0 to ``loop_rate``
@@ -209,10 +278,10 @@ word     content
 0x143    fit sum A0
 0x144    fit running sum T
 0x145    epochs in the current block
-0x146    slope a
+0x146    slope a, 2^-96 per us
 0x147    epochs left to skip after a request
 0x148    cached reciprocals, each with the value it was
-to 0x155 taken of (I, g, N^3 - N, b)
+to 0x155 taken of (I, g, (N^3 - N) x ``interval_us``, b)
 0x150    fallback ensemble Q
 0x151    fallback ensemble f_A of the last interval
 ======== ===================================================
