@@ -67,12 +67,15 @@ servo:
         ld      gain, LS_SRV_EFC_GAIN
         nop     1
         shr     r9, loop, 16
+        andi    r10, slewing, 2         ; interval moved at this tick
         andi    tc, loop, 0xF
         shr     fit, loop, 8
         andi    slewing, slewing, 1
-        nop     1
         andi    r9, r9, 1               ; enable
-        nop     2
+        beqz    r10, servo_ready
+        st      r0, ST_FIT_SUM          ; a block spans one interval only
+        st      r0, ST_FIT_RUN
+        st      r0, ST_FIT_INDEX
 servo_ready:
         beqz    r9, servo_off
         andi    fit, fit, 0xF
@@ -131,10 +134,17 @@ track_gains:
         br      actuate
 
 ; HOLDOVER
+; F advances by floor(a I_us / 2^32), with a in 2^-96 per us.
 holdover:
         ld      r8, ST_SLOPE
+        ld      r9, LS_SRV_INTERVAL
         nop     4
-        adds    integ, integ, r8
+        mul     r10, r8.lu, r9.lu, 32
+        mul     r11, r8.hs, r9.lu
+        nop     4
+        add     r10, r10, r11
+        nop     2
+        adds    integ, integ, r10
 
 ; DAC AND RATE
 ; The DAC takes floor(-F / g) whole LSBs above D_base. A clamped code holds
@@ -277,26 +287,29 @@ cache_gain_new:
         st      r2, ST_G_S
         ret
 
-; K = N^3 - N with N = 2^h. It works in r1 to r7 only, because the fit
-; keeps its sums in r8 to r10 across the call.
+; K = (N^3 - N) I_us with N = 2^h. It works in r1 to r7 only, because the
+; fit keeps its sums in r8 to r10 across the call.
 cache_fit:
         ld      r4, ST_H_KEY
+        ld      r7, LS_SRV_INTERVAL
+        add     r5, fit, fit
+        li      r6, 1
+        nop     1
+        add     r5, r5, fit
+        shlv    r2, r6, fit             ; N
+        nop     2
+        shlv    r1, r6, r5              ; N^3
+        nop     2
+        sub     r1, r1, r2
+        nop     2
+        mul     r1, r1.lu, r7.lu
         nop     4
-        sub     r5, fit, r4
+        sub     r5, r1, r4
         nop     2
         bnez    r5, cache_fit_new
         ret
 cache_fit_new:
-        add     r5, fit, fit
-        li      r6, 1
-        st      fit, ST_H_KEY
-        add     r5, r5, fit
-        shlv    r7, r6, fit
-        nop     1
-        shlv    r1, r6, r5
-        nop     2
-        sub     r1, r1, r7
-        nop     2
+        st      r1, ST_H_KEY
         call    recip
         st      r1, ST_H_Y
         st      r2, ST_H_S
@@ -414,7 +427,9 @@ acquire_done:
 ; AGING FIT
 ; Blocks of N = 2^h tracking epochs of f = F / 2^8. With A0 the sum of f
 ; and T the sum of its running sums, the least-squares slope of a block is
-; 6 ((N + 1) A0 - 2 T) / (N^3 - N), kept as a = slope 2^8 per epoch.
+; 6 ((N + 1) A0 - 2 T) / (N^3 - N) in f units per epoch. It is kept per us,
+; as a = slope 2^40 / I_us in 2^-96 per us, so that it survives a change of
+; the interval.
 fit_update:
         ld      r8, ST_FIT_SUM
         ld      r9, ST_FIT_RUN
@@ -442,10 +457,24 @@ fit_update:
         shls    r15, r14, 2
         shls    r14, r14, 1
         nop     2
-        adds    r1, r14, r15            ; 6 ((N + 1) A0 - 2 T)
+        adds    r1, r14, r15            ; q = 6 ((N + 1) A0 - 2 T)
         nop     2
-        call    mulhi
-        shls    r1, r1, 8
+
+        ; a = q y 2^(40 - s), a right shift for K from 2^40 up and a left one below
+        mul     r4, r1.lu, r2.lu, 32
+        mul     r5, r1.hs, r2.lu
+        addi    r6, r3, -72
+        nop     3
+        add     r1, r4, r5              ; floor(q y / 2^32)
+        bltz    r6, fit_left
+        nop     1
+        sarv    r1, r1, r6
+        br      fit_slope
+fit_left:
+        neg     r6, r6
+        nop     2
+        shlsv   r1, r1, r6
+fit_slope:
         li      r8, 0
         li      r9, 0
         li      r10, 0

@@ -317,7 +317,8 @@ Servo disabled and slew bound
 -----------------------------
 
 With ``CTRL.ENABLE`` clear the servo section of the program makes no DAC,
-rate, step or slew request and leaves its state as it is. The rest of the
+rate, step or slew request and leaves its state as it is, except that a
+change of the interval still restarts the fit block. The rest of the
 program still runs every epoch: the inputs, the gate centre ``PREDICTED``
 of the GNSS reference (written in every epoch with a valid offset), the Allan
 estimator and the ensemble.

@@ -219,6 +219,20 @@ module skd_srv (
 
   wire slew_seen = slew_epoch_reg || slew_last_reg || tod_slewing;
 
+  // INTERVAL MOVED
+  // Compared with the value sampled at the previous tick rather than taken
+  // from interval_changed, which also pulses when the host rewrites the
+  // interval in force.
+  reg  interval_moved_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      interval_moved_reg <= 1'b0;
+    end else if (epoch_tick) begin
+      interval_moved_reg <= (interval_us != interval_reg);
+    end
+  end
+
   // LOAD/STORE DECODE
   wire ls_open = !rst && !after_reset_reg;
   wire ls_in_window = (s_ls_addr[`SKD_LS_ADDR_W-1:8] == LS_BASE[`SKD_LS_ADDR_W-1:8]);
@@ -381,7 +395,7 @@ module skd_srv (
       LS_SLEW_BOUND: read_value = {16'd0, slew_bound_reg};
       LS_ACQ_THRESHOLD: read_value = {32'd0, acq_threshold_reg};
       LS_INTERVAL: read_value = {44'd0, interval_reg};
-      LS_STATUS: read_value = {63'd0, slew_seen};
+      LS_STATUS: read_value = {62'd0, interval_moved_reg, slew_seen};
       LS_DAC_CODE: read_value = {44'd0, request_reg};
       LS_RATE_READ: read_value = {{(DATA_W - `SKD_RATE_W) {rate_reg[`SKD_RATE_W-1]}}, rate_reg};
       default: read_value = {DATA_W{1'b0}};
