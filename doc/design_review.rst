@@ -270,3 +270,31 @@ reading found the cases below.
        FIFO is built from FIFOs of 16 and 64.
      - ``make lint``, ``make elab``; slot checker; ``unit-tsc``
        group_backlog
+
+Change of the reference interval
+--------------------------------
+
+The interval changes at run time, while the ensemble and the servo keep
+terms per epoch. A review of the servo and the ensemble by reading found
+the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T4
+     - A servo aging-fit block that spans a change fits one slope over
+       epochs of two lengths and overwrites the slope in use. The slope is
+       kept per epoch, so holdover after 1 s to 500 ms applies twice the
+       aging and the time error grows quadratically.
+     - high
+     - The slope is kept per microsecond of elapsed time and holdover
+       multiplies it by the interval in force. The servo unit flags a tick
+       that changed the interval, and the program restarts the fit block
+       there.
+     - ``unit-srv`` test_interval_change_holdover

@@ -334,7 +334,7 @@ Measured results
 
 ``make unit-srv`` runs the servo with the single-member ensemble against the
 float64 model of these notes, on a plant with A at I = 1 s and a 5% error in
-the EFC gain. The last run gave:
+the EFC gain. Its aging is 4e-14 per second. The last run gave:
 
 =================================== ================= ================
 case                                design            model
@@ -346,5 +346,9 @@ steady-state rms time error, tau =  0.564 ns          0.564 ns
 16, 2 ns GNSS noise, 400 epochs
 time error after 500 epochs of      16.73 ns          16.73 ns
 holdover, 4e-14 aging per epoch
-worst program run (single member)   696 cycles        bound 3,000
+time error after 500 epochs of      -2.70 ns          -2.70 ns
+holdover at 500 ms, same aging,
+after a change from 1 s in
+mid-block
+worst program run (single member)   698 cycles        bound 3,000
 =================================== ================= ================

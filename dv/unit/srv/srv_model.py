@@ -22,29 +22,40 @@ class ServoModel:
         self.dac_base = dac_base
         self.bound = slew_bound
         self.threshold = acq_threshold
-        self.interval_ns = interval_us * 1000.0
+        self.interval_us = interval_us
+        self.interval_moved = False
         self.integrator = 0.0
         self.dac_prev = dac_base
         self.fit_values = []
-        self.slope = 0.0
+        self.slope = 0.0  # fraction per us
         self.acq_wait = 0
         self.limited = False
+
+    def set_interval(self, interval_us):
+        """The interval in force from the next epoch's tick."""
+        if interval_us != self.interval_us:
+            self.interval_moved = True
+        self.interval_us = interval_us
 
     def epoch(self, mode, e_t=None, residual=None, slewing=False):
         """One epoch. e_t and residual are in fine units (None when invalid).
         Returns (rate, dac, step, slew) with step in fine units and slew as (n, rem)."""
         step = slew = None
+        if self.interval_moved:
+            self.fit_values = []
+            self.interval_moved = False
+        interval_ns = self.interval_us * 1000.0
         proportional = 0.0
         integrator = self.integrator
         updated = False
         if mode == TRACK and e_t is not None and not slewing:
             u = min(max(e_t, -2.0**31), 2.0**31 - 1)
-            v = u / (self.interval_ns * FINE)
+            v = u / (interval_ns * FINE)
             proportional = v / 2.0 ** (self.m - 1)
             integrator = self.integrator + v / 2.0 ** (2 * self.m)
             updated = True
         elif mode == HOLDOVER:
-            integrator = self.integrator + self.slope
+            integrator = self.integrator + self.slope * self.interval_us
         elif mode == ACQUIRE:
             step, slew = self.acquire(residual, slewing)
 
@@ -73,7 +84,8 @@ class ServoModel:
         n = 2**self.h
         if len(self.fit_values) == n:
             index = np.arange(n)
-            self.slope = float(np.polyfit(index, np.array(self.fit_values), 1)[0])
+            per_epoch = float(np.polyfit(index, np.array(self.fit_values), 1)[0])
+            self.slope = per_epoch / self.interval_us
             self.fit_values = []
 
     def acquire(self, residual, slewing):
@@ -119,6 +131,8 @@ class PlantState:
         self.tod = tod_offset
         self.rate = 0
         self.dac = plant.dac_base
+        self.interval_ns = plant.interval_ns
+        self.elapsed_s = 0.0
 
     def measure(self, gnss_error):
         return (round((self.phase_a - gnss_error) * FINE), round((self.tod - gnss_error) * FINE))
@@ -133,9 +147,10 @@ class PlantState:
             count, rem = slew
             self.tod -= (count * bound + rem) / SLEW_UNITS_PER_NS
 
-    def advance(self, epoch, white_fm):
+    def advance(self, white_fm):
         plant = self.plant
-        frequency = (plant.offset + plant.aging * epoch + white_fm
+        frequency = (plant.offset + plant.aging * self.elapsed_s + white_fm
                      + plant.gain * (self.dac - plant.dac_base))
-        self.phase_a += frequency * plant.interval_ns
-        self.tod += (frequency + self.rate * 2.0**-48) * plant.interval_ns
+        self.phase_a += frequency * self.interval_ns
+        self.tod += (frequency + self.rate * 2.0**-48) * self.interval_ns
+        self.elapsed_s += self.interval_ns * 1e-9

@@ -54,8 +54,13 @@ class Loop:
         self.slew_left_ref = 0
         self.slewing_last_ref = False
 
-    async def run(self, epochs, mode=TRACK, white_fm=None, gnss=None):
+    async def run(self, epochs, mode=TRACK, white_fm=None, gnss=None, interval_us=None):
         bench = self.bench
+        if interval_us is not None:
+            # in force from the next tick, over the interval that tick opens
+            bench.dut.interval_us.value = interval_us
+            self.model.set_interval(interval_us)
+            self.rtl.interval_ns = self.ref.interval_ns = interval_us * 1000.0
         fm = np.zeros(epochs) if white_fm is None else white_fm
         gn = np.zeros(epochs) if gnss is None else gnss
         for index in range(epochs):
@@ -99,8 +104,8 @@ class Loop:
             self.slewing_last_ref = slewing_ref
 
             self.rtl.dac = bench.dac.code if bench.dac.code is not None else self.rtl.dac
-            self.rtl.advance(self.epoch, fm[index])
-            self.ref.advance(self.epoch, fm[index])
+            self.rtl.advance(fm[index])
+            self.ref.advance(fm[index])
             self.errors_rtl.append(self.rtl.tod)
             self.errors_ref.append(self.ref.tod)
             self.epoch += 1
@@ -182,6 +187,35 @@ async def test_holdover(dut):
     assert abs(end_rtl) <= 1.2 * abs(end_ref)
     status = await bench.read(WINDOW_SRV, REG_STATUS)
     assert status & (1 << 3), "holdover not reported"
+    await report_cycles(bench, dut)
+
+
+@cocotb.test()
+async def test_interval_change_holdover(dut):
+    """A change from 1 s to 500 ms in mid-block, then 500 epochs of holdover."""
+    bench = await make_bench(dut, cycles=4_000_000)
+    await configure(bench, tc_log2=4, fit_log2=5)
+    before, after, hold = 176, 24, 500
+    plant = Plant(7, offset=2e-10, aging=4e-14, white_fm=1e-12, gnss_noise=0.5)
+    white_fm, gnss = plant.noise(before + after + hold)
+    loop = Loop(bench, ServoModel(tc_log2=4, fit_log2=5), plant)
+
+    # five blocks of 32 at 1 s, then the change half way into the sixth
+    await loop.run(before, white_fm=white_fm[:before], gnss=gnss[:before])
+    slope_before = loop.model.slope
+    await loop.run(after, white_fm=white_fm[before:before + after],
+                   gnss=gnss[before:before + after], interval_us=500_000)
+    assert loop.model.slope == slope_before, "case must enter holdover on the slope fitted at 1 s"
+    assert loop.model.fit_values, "case must end tracking in mid-block"
+    start_rtl, start_ref = loop.errors_rtl[-1], loop.errors_ref[-1]
+
+    await loop.run(hold, mode=HOLDOVER, white_fm=white_fm[before + after:],
+                   gnss=gnss[before + after:])
+    end_rtl, end_ref = loop.errors_rtl[-1], loop.errors_ref[-1]
+    dut._log.info("holdover at 500 ms after a change: time error %.3f ns after %d epochs "
+                  "(from %.3f), model %.3f ns (from %.3f), slope %.3e per us",
+                  end_rtl, hold, start_rtl, end_ref, start_ref, loop.model.slope)
+    assert abs(end_rtl) <= 1.2 * abs(end_ref)
     await report_cycles(bench, dut)
 
 
