@@ -151,9 +151,6 @@ Limitations
   writes.
 - When GNSS noise swamps a frequency step (for example 2 ns at 10 us), the
   innovations cannot tell which member stepped.
-- The event counters of the stream FIFO (stream drops) and of the pulse
-  outputs (OUT_SKIPPED, SKIP_TOTAL) are still written out in their units
-  instead of using the shared counter block.
 - The rate and DAC code written in the epoch before an interval change are
   formed for the old interval and apply over the first interval of the new
   one, because the program cannot see a pending interval. For that interval

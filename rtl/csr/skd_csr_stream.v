@@ -34,7 +34,6 @@ module skd_csr_stream #(
   // RECORD ASSEMBLY
   reg  [      SEQ_W-1:0] seq_reg;
   reg                    loss_pending_reg;
-  reg  [           31:0] drop_count_reg;
   reg  [     ADDR_W-1:0] wr_ptr_reg;
   reg  [     ADDR_W-1:0] rd_ptr_reg;
   reg  [    COUNT_W-1:0] ram_count_reg;
@@ -61,7 +60,6 @@ module skd_csr_stream #(
     if (rst) begin
       seq_reg          <= {SEQ_W{1'b0}};
       loss_pending_reg <= 1'b0;
-      drop_count_reg   <= 32'd0;
     end else begin
       if (offer) begin
         seq_reg <= seq_reg + 1'b1;
@@ -72,14 +70,20 @@ module skd_csr_stream #(
       end else if (push) begin
         loss_pending_reg <= 1'b0;
       end
-
-      if (drop_clear) begin
-        drop_count_reg <= 32'd0;
-      end else if (drop && (drop_count_reg != 32'hFFFF_FFFF)) begin
-        drop_count_reg <= drop_count_reg + 1'b1;
-      end
     end
   end
+
+  // DROP COUNT
+  skd_event_counter #(
+      .WIDTH     (32),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_drop_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(drop_clear),
+      .step (drop),
+      .count(drop_count)
+  );
 
   // RECORD RAM
   wire                   out_s_ready;
@@ -154,7 +158,6 @@ module skd_csr_stream #(
 
   assign m_axis_tlast = 1'b1;
   assign stream_loss  = drop;
-  assign drop_count   = drop_count_reg;
   assign next_seq     = seq_reg;
   assign level        = {1'b0, ram_count_reg} + {{(ADDR_W + 2 - OUT_LEVEL_W) {1'b0}}, out_level};
 

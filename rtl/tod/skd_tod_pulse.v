@@ -88,7 +88,6 @@ module skd_tod_pulse (
   reg [15:0] phase_frac_reg;
   reg [15:0] width_reg;
   reg enable_reg;
-  reg [31:0] skip_count_reg;
   reg error_reg;
 
   // FIRST TARGET
@@ -239,7 +238,6 @@ module skd_tod_pulse (
       phase_frac_reg          <= 16'd0;
       width_reg               <= 16'd1;
       enable_reg              <= 1'b0;
-      skip_count_reg          <= 32'd0;
       error_reg               <= 1'b0;
       start_reg               <= 3'd0;
       start_sec_reg           <= 16'd0;
@@ -313,11 +311,6 @@ module skd_tod_pulse (
       end
       if (width_write && width_ok) begin
         width_reg <= write_data[15:0];
-      end
-      if (skip_clear) begin
-        skip_count_reg <= 32'd0;
-      end else if (skip_now && skip_count_reg != 32'hFFFF_FFFF) begin
-        skip_count_reg <= skip_count_reg + 32'd1;
       end
       skipped_reg <= skip_now;
 
@@ -424,12 +417,23 @@ module skd_tod_pulse (
     end
   end
 
+  // SKIPPED TARGETS
+  skd_event_counter #(
+      .WIDTH     (32),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_skip_count (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(skip_clear),
+      .step (skip_now),
+      .count(skip_count)
+  );
+
   assign period       = period_reg;
   assign phase_ns     = phase_ns_reg;
   assign phase_frac   = phase_frac_reg;
   assign width        = width_reg;
   assign enable       = enable_reg;
-  assign skip_count   = skip_count_reg;
   assign config_error = error_reg;
   assign skipped      = skipped_reg;
   assign pulse        = pulse_reg;

@@ -170,7 +170,7 @@ module skd_tod_regs #(
   reg [15:0] slew_rem_hi_reg;
   reg slew_negative_reg;
   reg [3:0] events_reg;
-  reg [31:0] skip_total_reg;
+  wire [31:0] skip_total;
 
   // SNAPSHOT
   reg [31:0] snap_coarse_reg;
@@ -261,7 +261,7 @@ module skd_tod_regs #(
         REG_SLEW_COUNT: read_value = slew_count_reg;
         REG_SLEW_REM_LO: read_value = slew_rem_lo_reg;
         REG_SLEW_REM_HI: read_value = {slew_negative_reg, 15'd0, slew_rem_hi_reg};
-        REG_SKIP_TOTAL: read_value = skip_total_reg;
+        REG_SKIP_TOTAL: read_value = skip_total;
         default: read_ok = 1'b0;
       endcase
     end
@@ -281,11 +281,22 @@ module skd_tod_regs #(
     end
   endgenerate
 
-  // SKIPPED TARGETS OF ALL OUTPUTS, SATURATING
-  wire [32:0] skip_sum = {1'b0, skip_total_reg} + {29'd0, skipped_outputs};
+  // SKIPPED TARGETS OF ALL OUTPUTS
+  // skipped_outputs is nonzero exactly when event_pulse_skipped is high.
+  skd_event_counter #(
+      .WIDTH     (32),
+      .STEP_W    (4),
+      .CLEAR_RULE("CLEAR_WINS")
+  ) u_skip_total (
+      .clk  (clk),
+      .rst  (rst),
+      .clear(do_write && addr_reg == REG_SKIP_TOTAL),
+      .step (skipped_outputs),
+      .count(skip_total)
+  );
 
   // LOAD/STORE READ
-  reg  [63:0] ls_value;
+  reg [63:0] ls_value;
   always @(*) begin
     case (ls_word_reg)
       LS_INTERVAL_US:    ls_value = {44'd0, active_us};
@@ -326,7 +337,6 @@ module skd_tod_regs #(
       slew_rem_hi_reg    <= 16'd0;
       slew_negative_reg  <= 1'b0;
       events_reg         <= 4'd0;
-      skip_total_reg     <= 32'd0;
       snap_coarse_reg    <= 32'd0;
       snap_time_reg      <= {`SKD_TIME_W{1'b0}};
       interval_write_reg <= 1'b0;
@@ -387,11 +397,6 @@ module skd_tod_regs #(
       if (event_step_refused) events_reg[EVENT_STEP_REFUSED] <= 1'b1;
       if (event_step_done) events_reg[EVENT_STEP_DONE] <= 1'b1;
       if (event_pulse_skipped) events_reg[EVENT_PULSE_SKIPPED] <= 1'b1;
-      if (do_write && addr_reg == REG_SKIP_TOTAL) begin
-        skip_total_reg <= 32'd0;
-      end else if (event_pulse_skipped) begin
-        skip_total_reg <= (skip_sum[32]) ? 32'hFFFF_FFFF : skip_sum[31:0];
-      end
 
       // LOAD/STORE
       ls_rd_reg    <= ls_hit;
