@@ -1,6 +1,7 @@
 import math
 
 TWO64 = 2.0 ** 64
+TWO96 = 2.0 ** 96
 FINE = 1 << 16
 RATE_MIN = -(1 << 31)
 RATE_MAX = (1 << 31) - 1
@@ -31,7 +32,7 @@ class ServoConfig:
 
 class ServoResult:
     __slots__ = ("dac", "rate", "step", "slew", "updated", "clamped", "mode", "quotient",
-                 "steering", "frequency_a", "dac_prev")
+                 "steering", "frequency_a", "dac_prev", "interval_changed")
 
     def __init__(self):
         self.step = None                         # fine units
@@ -41,8 +42,9 @@ class ServoResult:
 
 
 class Servo:
-    """Type-II servo of the epoch program in float64: F and a as fractions,
-    the time error in fine units, the DAC code and the rate as integers."""
+    """Type-II servo of the epoch program in float64: F as a fraction, the
+    aging slope a as a fraction per microsecond, the time error in fine
+    units, the DAC code and the rate as integers."""
 
     def __init__(self, config=None):
         self.config = config or ServoConfig()
@@ -51,8 +53,9 @@ class Servo:
         self.fit_sum = 0
         self.fit_running = 0
         self.fit_count = 0
-        self.slope = 0.0
+        self.slope = 0.0                         # per us
         self.skip = 0
+        self.interval_us = 0                     # sampled at the last tick, 0 after reset
 
     # AGING FIT
     def _fit_restart(self):
@@ -60,16 +63,17 @@ class Servo:
         self.fit_running = 0
         self.fit_count = 0
 
-    def _fit_add(self):
+    def _fit_add(self, interval_us):
         config = self.config
         self.fit_sum += math.floor(self.integrator * TWO64 / 256.0)
         self.fit_running += self.fit_sum
         self.fit_count += 1
         n = 1 << config.fit_log2
         if self.fit_count == n:
-            slope = 256.0 * 6.0 * ((n + 1) * self.fit_sum - 2 * self.fit_running) / (n ** 3 - n)
+            slope = (2.0 ** 40 * 6.0 * ((n + 1) * self.fit_sum - 2 * self.fit_running)
+                     / ((n ** 3 - n) * interval_us))
             slope = max(-2.0 ** 63, min(2.0 ** 63 - 1, slope))
-            self.slope = slope / TWO64
+            self.slope = slope / TWO96
             self._fit_restart()
 
     # ACQUISITION
@@ -107,8 +111,9 @@ class Servo:
     def epoch(self, mode, error, error_valid, residual, residual_valid, slewing,
               interval_ns, freq_a=None):
         """mode: GNSS reference mode, error: e_T (fine), residual: e (fine),
-        freq_a: A against the ensemble (fraction), by default the
-        single-member ensemble's g (D_prev - D_base)."""
+        interval_ns: the interval in force at this epoch's tick, freq_a: A
+        against the ensemble (fraction), by default the single-member
+        ensemble's g (D_prev - D_base)."""
         config = self.config
         g = config.gain
         m = config.tc_log2
@@ -116,6 +121,14 @@ class Servo:
         result.mode = mode
         if freq_a is None:
             freq_a = g * (self.dac_prev - config.dac_base)
+
+        # Restart the fit block before this epoch adds to it when the tick
+        # changed the interval, so that a fit never spans two intervals.
+        interval_us = int(round(interval_ns / 1000.0))
+        result.interval_changed = interval_us != self.interval_us
+        if result.interval_changed:
+            self._fit_restart()
+        self.interval_us = interval_us
 
         proportional = 0.0
         tracking = mode == TRACKING and error_valid and not slewing
@@ -125,7 +138,7 @@ class Servo:
             proportional = v / 2.0 ** (m - 1)
             proposed = self.integrator + v / 2.0 ** (2 * m)
         elif mode == HOLDOVER:
-            proposed = self.integrator + self.slope
+            proposed = self.integrator + self.slope * interval_us
         else:
             proposed = self.integrator
 
@@ -145,7 +158,7 @@ class Servo:
         self.dac_prev = dac
 
         if result.updated:
-            self._fit_add()
+            self._fit_add(interval_us)
         else:
             self._fit_restart()
 
