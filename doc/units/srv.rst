@@ -143,8 +143,9 @@ runs the epoch exactly as in any other epoch, with I = I_new in every term:
   intervals of I_new.
 - Holdover: F' = F + a x I_new (in us).
 - The feed-forward f = f_A + g (D - D_prev) takes f_A as the ensemble
-  section hands it over for the changeover epoch, a fraction formed with
-  the new interval.
+  section hands it over in that run, A's fractional frequency over the new
+  epoch with the code in force from the tick included. It does not depend
+  on the interval.
 
 Nothing in the servo uses I_old. The old epoch's only input is e_T (or e),
 which is a time and needs no conversion, and F, f_A, g, the rate and a are

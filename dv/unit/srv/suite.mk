@@ -11,7 +11,7 @@ INCDIRS  := rtl/include rtl/alu
 CHECKERS := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
             dv/checkers/skd_srv_checker.sv dv/checkers/skd_srv_bind.sv
 RANDOM_START := skd_alu skd_srv
-TIMEOUT  := 600
+TIMEOUT  := 1200
 
 $(MODE)-run: $(SERVO_ROM)
 

@@ -7,6 +7,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "stat"))
+import servo  # noqa: E402
 import stat_bench  # noqa: E402
 from srv_model import ACQUIRE, HOLDOVER, TRACK, Plant, PlantState, ServoModel  # noqa: E402
 from stat_bench import WINDOW_ALU, WINDOW_SRV, StatBench  # noqa: E402
@@ -32,6 +33,24 @@ REG_SLEW_COUNT = 0x48
 REG_ALU_WORST = 0x14
 
 PM_ALL_VALID = 0xF
+
+
+class ReferenceServo:
+    """The project's float64 servo model behind the interface of ServoModel."""
+
+    def __init__(self, tc_log2, fit_log2, interval_us=1_000_000):
+        self.servo = servo.Servo(servo.ServoConfig(tc_log2=tc_log2, fit_log2=fit_log2))
+        self.bound = self.servo.config.slew_bound
+        self.interval_us = interval_us
+
+    def set_interval(self, interval_us):
+        self.interval_us = interval_us
+
+    def epoch(self, mode, e_t=None, residual=None, slewing=False):
+        result = self.servo.epoch(mode, e_t or 0, e_t is not None, residual or 0,
+                                  residual is not None, slewing, self.interval_us * 1000.0)
+        slew = None if result.slew is None else (result.slew[1], result.slew[2])
+        return result.rate, result.dac, result.step, slew
 
 
 class Loop:
@@ -198,15 +217,16 @@ async def test_interval_change_holdover(dut):
     before, after, hold = 176, 24, 500
     plant = Plant(7, offset=2e-10, aging=4e-14, white_fm=1e-12, gnss_noise=0.5)
     white_fm, gnss = plant.noise(before + after + hold)
-    loop = Loop(bench, ServoModel(tc_log2=4, fit_log2=5), plant)
+    reference = ReferenceServo(tc_log2=4, fit_log2=5)
+    loop = Loop(bench, reference, plant)
 
     # five blocks of 32 at 1 s, then the change half way into the sixth
     await loop.run(before, white_fm=white_fm[:before], gnss=gnss[:before])
-    slope_before = loop.model.slope
+    slope_before = reference.servo.slope
     await loop.run(after, white_fm=white_fm[before:before + after],
                    gnss=gnss[before:before + after], interval_us=500_000)
-    assert loop.model.slope == slope_before, "case must enter holdover on the slope fitted at 1 s"
-    assert loop.model.fit_values, "case must end tracking in mid-block"
+    assert reference.servo.slope == slope_before, "case must hold over on the slope fitted at 1 s"
+    assert reference.servo.fit_count == after, "case must end tracking in mid-block"
     start_rtl, start_ref = loop.errors_rtl[-1], loop.errors_ref[-1]
 
     await loop.run(hold, mode=HOLDOVER, white_fm=white_fm[before + after:],
@@ -214,7 +234,7 @@ async def test_interval_change_holdover(dut):
     end_rtl, end_ref = loop.errors_rtl[-1], loop.errors_ref[-1]
     dut._log.info("holdover at 500 ms after a change: time error %.3f ns after %d epochs "
                   "(from %.3f), model %.3f ns (from %.3f), slope %.3e per us",
-                  end_rtl, hold, start_rtl, end_ref, start_ref, loop.model.slope)
+                  end_rtl, hold, start_rtl, end_ref, start_ref, reference.servo.slope)
     assert abs(end_rtl) <= 1.2 * abs(end_ref)
     await report_cycles(bench, dut)
 
