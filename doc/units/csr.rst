@@ -44,5 +44,6 @@ an output stage of up to 4 records, so up to 68 records can wait for
 ``m_axis_tready``. Every record offered to the stream takes the next 16-bit
 sequence number, also when it is dropped. A record that finds the FIFO full is
 dropped and counted, and the next record that is written carries the LOSS
-flag. The stream can be disabled in ``stream_ctrl``, in which case records are
+flag. The drop count saturates at 2^32 - 1, and a host clear in the cycle of
+a drop wins over it. The stream can be disabled in ``stream_ctrl``, in which case records are
 neither written nor numbered. ``m_axis_tlast`` is always high.

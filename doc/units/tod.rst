@@ -162,9 +162,10 @@ after each decision at n = m from n = m + 6:
 - Otherwise the next pair is examined.
 
 A skipped or issued target is replaced by the next one. Each skip adds one to
-the output's SKIPPED count and to SKIP_TOTAL. ``pulse_skipped`` pulses in
-cycle n - 2 for a target skipped in the pair (n, n+1), once however many
-outputs skip in that pair.
+the output's SKIPPED count and to SKIP_TOTAL. Both counts saturate at
+2^32 - 1, and a host clear in the cycle of a count wins over it.
+``pulse_skipped`` pulses in cycle n - 2 for a target skipped in the pair
+(n, n+1), once however many outputs skip in that pair.
 An issued pulse holds ``pps_pulse`` high in cycles n to n + W - 1, and
 ``pps_fine`` holds the code from cycle n until the next pulse (0 after reset).
 A pulse that comes while one is still high restarts the width.
