@@ -23,7 +23,6 @@ class ServoModel:
         self.bound = slew_bound
         self.threshold = acq_threshold
         self.interval_us = interval_us
-        self.interval_moved = False
         self.integrator = 0.0
         self.dac_prev = dac_base
         self.fit_values = []
@@ -31,19 +30,10 @@ class ServoModel:
         self.acq_wait = 0
         self.limited = False
 
-    def set_interval(self, interval_us):
-        """The interval in force from the next epoch's tick."""
-        if interval_us != self.interval_us:
-            self.interval_moved = True
-        self.interval_us = interval_us
-
     def epoch(self, mode, e_t=None, residual=None, slewing=False):
         """One epoch. e_t and residual are in fine units (None when invalid).
         Returns (rate, dac, step, slew) with step in fine units and slew as (n, rem)."""
         step = slew = None
-        if self.interval_moved:
-            self.fit_values = []
-            self.interval_moved = False
         interval_ns = self.interval_us * 1000.0
         proportional = 0.0
         integrator = self.integrator
