@@ -87,6 +87,11 @@ Verification
   one ``make formal`` run under a load average of about 25 from other work,
   and ``dnl/dnl_mono written`` took 434 s in that run. Both pass in 114 to
   150 s otherwise.
+- ``formal`` task ``tsc/merge once`` took 548 s and then 485 s in two runs
+  of ``make formal-task-tsc.merge.once`` under a load average of 25 to 40.
+  The tree before the group FIFO became one FIFO took 475 s beside the
+  second run, so the task can reach the 540 s limit of ``make formal`` on
+  a loaded machine whichever FIFO it reads.
 - ``make coverage`` starts its runs from zero instead of a random state.
   Under the coverage simulator the clock's first rise at time 0 counts as
   an edge before reset has cleared the flops, and the reset assertions of
