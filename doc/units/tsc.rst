@@ -29,13 +29,9 @@ tagged CAL when ``cal_active[ch]`` is high in that same cycle.
   FIFO of 4 x N_CH entries (72 in the large build). Every group in it holds
   at least one code that has not yet left the merge, and at most 4 x N_CH
   codes are held, so the FIFO never refuses a group.
-- The group FIFO is built from two shared FIFOs of power-of-two depths, a
-  head that the merge reads and a tail behind it (16 and 64 entries in the
-  large build, 16 and 16 in the small). A group goes to the head while the
-  tail is empty and the head has room, and the tail refills the head one
-  group a cycle, so the head is empty only when the tail is. The FIFO
-  refuses a group past 4 x N_CH, so that the GROUP status bit still marks a
-  broken bound, and the tail never fills below that bound (asserted).
+- The group FIFO is one shared FIFO (``skd_fifo``) of exactly 4 x N_CH
+  entries, which wraps its pointers at that depth. It refuses a group past
+  4 x N_CH, so that the GROUP status bit still marks a broken bound.
 
 Merge and stamp
 ---------------
@@ -210,10 +206,10 @@ released. The RAM has DEPTH + 3 slots (115 in the large build, three
   a record that meets a full buffer in a cycle with a natural or forced
   pop.
 - Slots come first from a counter of fresh slots, from 0 up to DEPTH + 2,
-  and then from a FIFO of freed slots (``skd_fifo``, 128 entries in the
-  large build). Reset clears the counter, the FIFO and the cells together,
-  so the first record placed after reset (three cycles after it at the
-  earliest) has a free slot and no slot is listed twice.
+  and then from a FIFO of freed slots (``skd_fifo``, DEPTH + 3 entries, 115
+  in the large build). Reset clears the counter, the FIFO and the cells
+  together, so the first record placed after reset (three cycles after it
+  at the earliest) has a free slot and no slot is listed twice.
 
 The checker keeps a bitmap of the slots in use and asserts that a slot
 handed out is free, that a slot given back is in use, and that the slots in
@@ -332,8 +328,8 @@ every cycle from the end of reset and checks that the first one is placed
 three cycles after reset (the watermark is still filling then, which is why
 the test runs in the error build). Each checks that every record leaves
 exactly once.
-Test ``group_backlog`` fills the group FIFO past its head FIFO (34 groups in
-the large build) and checks merge order and timing.
+Test ``group_backlog`` builds a backlog in the group FIFO (34 of its 72
+groups in the large build) and checks merge order and timing.
 
 The formal harnesses in ``formal/tsc`` check capture and merge at 3
 channels, the reorder buffer at 4 cells with 6-bit keys in a single

@@ -14,7 +14,6 @@ module skd_tsc_checker #(
     input logic [  N_CH-1:0] accept_cal,
     input logic [      31:0] accept_coarse,
     input logic              group_overflow,
-    input logic              group_tail_full,
     input logic [       7:0] group_level,
     input logic              flight_overflow,
     input logic              emit_valid,
@@ -46,6 +45,10 @@ module skd_tsc_checker #(
     input logic to_bedge,
     input logic to_discard,
     input logic bedge_valid,
+    input logic decision_valid,
+    input logic hit_valid,
+    input logic gnss_valid,
+    input logic rec_valid,
     input logic epoch_tick,
 
     // HOST REGISTERS
@@ -149,8 +152,6 @@ module skd_tsc_checker #(
   // CAPTURE
   a_group_fifo_never_full :
   assert property (@(posedge clk) disable iff (rst) !group_overflow);
-  a_group_tail_never_full :
-  assert property (@(posedge clk) disable iff (rst) !group_tail_full);
   // Each group in the FIFO holds at least one code not yet merged.
   a_group_level_within_codes :
   assert property (@(posedge clk) disable iff (rst) int'(group_level) <= held);
@@ -239,6 +240,17 @@ module skd_tsc_checker #(
       @(posedge clk) disable iff (rst) !(route_valid && route_sample && route_decision));
   a_one_bedge_per_epoch :
   assert property (@(posedge clk) disable iff (rst) bedge_valid |-> !bedge_seen);
+
+  // RESET
+  logic outputs_quiet;
+
+  assign outputs_quiet = !stamp_valid && !decision_valid && !hit_valid && !bedge_valid
+      && !gnss_valid && !rec_valid && !reg_ack;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> outputs_quiet);
+  a_quiet_after_reset :
+  assert property (@(posedge clk) rst |=> outputs_quiet);
 
   // HOST REGISTERS
   a_ack_next_cycle :
