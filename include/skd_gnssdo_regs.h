@@ -29,6 +29,7 @@
 #define SKD_CSR_STREAM_SEQ           (SKD_CSR_BASE + 0x02Cu)
 
 #define SKD_ID_VALUE                 0x534B4430u
+#define SKD_VERSION_VALUE            0x00010000u  /* 1.0: [31:16] major, [15:0] minor */
 
 /* Interrupt status bits */
 #define SKD_IRQ_EPOCH                (1u << 0)

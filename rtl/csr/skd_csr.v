@@ -53,7 +53,9 @@ module skd_csr #(
 );
 
   localparam [31:0] BLOCK_ID = 32'h534B_4430;  // "SKD0"
-  localparam [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam [15:0] VERSION_MAJOR = 16'd1;
+  localparam [15:0] VERSION_MINOR = 16'd0;
+  localparam [31:0] BLOCK_VERSION = {VERSION_MAJOR, VERSION_MINOR};
   localparam STREAM_DEPTH = 64;
   localparam STREAM_ADDR_W = 6;
 

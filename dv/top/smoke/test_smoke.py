@@ -4,7 +4,7 @@ from axil import RESP_OKAY, RESP_SLVERR
 from top_bench import ALU, CSR, DNL, GREF, LBK, PM, SRV, TopBench
 
 ID = 0x534B4430
-VERSION = 0x00010000
+VERSION = 1 << 16 | 0  # register map 1.0
 
 
 def reset_values(bench):

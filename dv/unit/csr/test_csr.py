@@ -9,6 +9,7 @@ N_WIN = 10
 OKAY = 0
 SLVERR = 2
 BLOCK_ID = 0x534B4430
+BLOCK_VERSION = 1 << 16 | 0  # register map 1.0
 IRQ_W = 16
 FLAG_LOSS = 1 << 2
 
@@ -178,6 +179,7 @@ async def test_access_first_cycle_after_reset(dut):
 async def test_local_registers(dut):
     host, _ = await start(dut, seed=2)
     assert await host.read(0x000) == (BLOCK_ID, OKAY)
+    assert await host.read(0x004) == (BLOCK_VERSION, OKAY)
     # reset values
     for offset, value in ((0x00C, 0), (0x010, 0), (0x014, 0), (0x018, 0), (0x020, 1),
                           (0x024, 0), (0x028, 0), (0x02C, 0)):
