@@ -1,4 +1,1 @@
 include dv/top/top.mk
-
-# The capture unit's watermark assertion fires at the latency loads, see
-# dv/model/QUESTIONS.rst.
