@@ -14,7 +14,7 @@ COCOTB_ENV = \
     COCOTB_TOPLEVEL=$(TOPLEVEL) \
     COCOTB_RESULTS_FILE=$(abspath $(RUN_DIR))/results.xml \
     COCOTB_RANDOM_SEED=$(SEED) \
-    $(if $(TESTCASE),COCOTB_TEST_FILTER="$(TESTCASE)") \
+    $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
     COCOTB_ANSI_OUTPUT=0 \
     SKD_DEFINES="$(DEFINES)" \
     PYGPI_PYTHON_BIN=$$(cocotb-config --python-bin) \
@@ -27,6 +27,11 @@ SIM_SOURCES = $(addprefix +incdir+,$(INCDIRS)) $(addprefix -D,$(DEFINES)) \
 
 .PHONY: sim-run cov-run coverage-report
 
+# PREPARE=1 makes only the files that a run depends on.
+ifdef PREPARE
+sim-run cov-run: ; @:
+else
+
 # POPPY
 # --two-state=random:SEED starts every flop and memory of the listed modules
 # from a drawn value instead of X. The assertions of bound checkers stay on.
@@ -34,7 +39,7 @@ SIM_SOURCES = $(addprefix +incdir+,$(INCDIRS)) $(addprefix -D,$(DEFINES)) \
 # "Time: T Scope: S" in precision units (ps), from which errors.txt is made.
 sim-run:
 	@rm -rf $(RUN_DIR) && mkdir -p $(RUN_DIR)
-	@echo "$(RUN_NAME): simulating"
+	@echo "$(RUN_LABEL): simulating"
 	@$(COCOTB_ENV) timeout $(TIMEOUT) $(POPPY) sim --timescale $(TIMESCALE) \
 	    --top $(TOPLEVEL) $(SIM_SOURCES) --seed $(SEED) $(POPPY_FLAGS) \
 	    $(if $(strip $(RANDOM_START)),--two-state=random:$(SEED) \
@@ -77,7 +82,7 @@ COV_MODEL = $(if $(COV_SHARED),$(BUILD)/cov/models/$(COV_KEY),$(RUN_DIR))
 
 cov-run:
 	@rm -rf $(RUN_DIR)/results.xml $(RUN_DIR)/sim.rc $(RUN_DIR)/coverage.dat && mkdir -p $(RUN_DIR) $(COV_MODEL)
-	@echo "$(RUN_NAME): building for coverage in $(COV_MODEL)"
+	@echo "$(RUN_LABEL): building for coverage in $(COV_MODEL)"
 	@if flock $(COV_MODEL)/.lock $(SHELL) -c ' \
 	        test -f $(COV_MODEL)/built && test -n "$(COV_SHARED)" && exit 0; \
 	        rm -rf $(COV_MODEL)/obj $(COV_MODEL)/built; \
@@ -86,13 +91,15 @@ cov-run:
 	            $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(COV_MODEL)/build.log 2>&1 && \
 	        $(VERILATOR_CACHE) $(MAKE) -s -j$(shell nproc) -C $(COV_MODEL)/obj -f Vtop.mk $(VERILATOR_OPT) \
 	            >> $(COV_MODEL)/build.log 2>&1 && \
-	        echo "$(RUN_NAME): model built in $$SECONDS s" && touch $(COV_MODEL)/built'; then \
+	        echo "$(RUN_LABEL): model built in $$SECONDS s" && touch $(COV_MODEL)/built'; then \
 	    $(COCOTB_ENV) timeout $(TIMEOUT) $(COV_MODEL)/obj/Vtop +verilator+seed+$(SEED) \
 	        +verilator+rand+reset+0 +verilator+coverage+file+$(abspath $(RUN_DIR))/coverage.dat \
 	        > $(RUN_DIR)/sim.log 2>&1; echo $$? > $(RUN_DIR)/sim.rc; \
-	else echo "$(RUN_NAME): build failed, see $(COV_MODEL)/build.log"; fi
+	else echo "$(RUN_LABEL): build failed, see $(COV_MODEL)/build.log"; fi
 	@sed -n 's/^\[\([0-9]*\)\] \(%Error: .*\)/\1 \2/p' $(RUN_DIR)/sim.log \
 	    > $(RUN_DIR)/errors.txt 2>/dev/null || true
+
+endif
 
 # Only points in the design's own files count, so checkers and testbench
 # files are dropped from the merged counts. The exclusions are applied when
