@@ -7,7 +7,16 @@ PYTHON       ?= python3
 
 UNIT_SUITES := $(sort $(patsubst dv/unit/%/suite.mk,%,$(wildcard dv/unit/*/suite.mk)))
 TOP_SUITES  := $(sort $(patsubst dv/top/%/suite.mk,%,$(wildcard dv/top/*/suite.mk)))
-SUITES      := $(addprefix unit-,$(UNIT_SUITES)) $(addprefix top-,$(TOP_SUITES))
+ALL_SUITES  := $(addprefix unit-,$(UNIT_SUITES)) $(addprefix top-,$(TOP_SUITES))
+
+# The longest suites start first, so that make -j does not end on one of
+# them while the other cores wait.
+FIRST_SUITES := top-ens_reset top-stat_ensemble top-stat_allan top-loop top-stat_servo \
+    top-interval top-time top-lbk top-cal top-stamp top-axil unit-gref unit-ens unit-avar \
+    unit-lbk unit-tod unit-alu unit-srv unit-dnl unit-tsc
+SUITES := $(foreach suite,$(FIRST_SUITES),$(filter $(suite),$(ALL_SUITES))) \
+    $(filter-out $(FIRST_SUITES),$(filter top-%,$(ALL_SUITES))) \
+    $(filter-out $(FIRST_SUITES) top-%,$(ALL_SUITES))
 
 .PHONY: help test coverage lint elab formal mutants suite run-one lint-files FORCE
 
@@ -48,7 +57,7 @@ long-%:
 	+@$(MAKE) --no-print-directory suite SUITE=$@ SUITE_DIR=dv/top/$*/long
 
 test:
-	@rm -rf $(BUILD)/sim/*/*/counts $(BUILD)/sim/*/variants
+	@rm -rf $(BUILD)/sim/*/*/counts $(BUILD)/sim/*/variants $(BUILD)/sim/*/*.runs
 	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=sim
 	@$(PYTHON) dv/results.py total --dir $(BUILD)/sim $(SUITES)
 
@@ -60,6 +69,7 @@ COVERAGE_EXCLUSIONS := dv/coverage_exclusions.rst
 
 coverage:
 	@rm -rf $(BUILD)/cov/*/*/counts $(BUILD)/cov/*/*/coverage.dat $(BUILD)/cov/*/variants \
+	    $(BUILD)/cov/*/*.runs \
 	    $(BUILD)/cov/models
 	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=cov COV_SHARED=1
 	@status=0; \
@@ -95,6 +105,7 @@ DEFINES      :=
 INCDIRS      := rtl/include
 KNOWN_FAIL   :=
 VARIANTS     :=
+SPLIT        :=
 TIMEOUT      := 600
 TEST_DIR     := $(SUITE_DIR)
 TEST_MODULE   = test_$(notdir $(SUITE_DIR))
@@ -102,8 +113,10 @@ RANDOM_START  = $(TOPLEVEL)
 include $(SUITE_DIR)/suite.mk
 
 SUITE_BUILD := $(BUILD)/$(MODE)/$(SUITE)
+VARIANT_DIR := $(SUITE_BUILD)/$(or $(VARIANT),default)
 RUN_NAME    := $(SUITE)$(if $(VARIANT),.$(VARIANT))
-RUN_DIR     := $(SUITE_BUILD)/$(or $(VARIANT),default)
+RUN_LABEL   := $(RUN_NAME)$(if $(PART),.$(PART))
+RUN_DIR     := $(VARIANT_DIR)$(if $(PART),.$(PART))
 
 # Variants are targets of their own, so that make -j runs them in parallel.
 SUITE_VARIANTS := $(or $(VARIANTS),default)
@@ -115,13 +128,49 @@ $(SUITE_BUILD)/variants: FORCE
 	@echo "$(SUITE_VARIANTS)" > $@
 
 variant-%: $(SUITE_BUILD)/variants
-	+@$(MAKE) --no-print-directory run-one SUITE=$(SUITE) SUITE_DIR=$(SUITE_DIR) \
+	+@$(MAKE) --no-print-directory variant-runs SUITE=$(SUITE) SUITE_DIR=$(SUITE_DIR) \
 	    VARIANT=$(filter-out default,$*)
+
+# SPLIT RUNS
+# The tests named in SPLIT, or in SPLIT_NAME for the variant NAME, each run
+# on their own, and the other tests of the variant together in one more run
+# (PART=rest), so that make -j spreads a long variant over several cores.
+# SPLIT := each runs every test of the variant on its own. A TESTCASE from
+# the command line runs the variant whole. The runs of a variant are listed
+# in VARIANT.runs beside it, where dv/results.py total finds them.
+empty :=
+space := $(empty) $(empty)
+comma := ,
+SPLIT_TESTS  = $(if $(TESTCASE),,$(strip $(or $(SPLIT_$(or $(VARIANT),default)),$(SPLIT))))
+TEST_FILES   = $(addprefix $(TEST_DIR)/,$(addsuffix .py,$(subst $(comma), ,$(TEST_MODULE))))
+SPLIT_NAMES  = $(if $(filter each,$(SPLIT_TESTS)),$(shell $(PYTHON) dv/results.py tests $(TEST_FILES)),$(SPLIT_TESTS))
+PARTS        = $(if $(SPLIT_TESTS),$(SPLIT_NAMES) $(if $(filter each,$(SPLIT_TESTS)),,rest))
+PART_FILTER  = $(if $(filter rest,$(PART)),^(?!.*\.($(subst $(space),|,$(SPLIT_NAMES)))$$),\.$(PART)$$)
+TEST_FILTER  = $(or $(TESTCASE),$(if $(PART),$(PART_FILTER)))
+
+.PHONY: variant-runs prepare
+
+variant-runs: $(if $(PARTS),$(addprefix part-,$(PARTS)),run-one)
+
+$(VARIANT_DIR).runs: FORCE
+	@mkdir -p $(SUITE_BUILD)
+	@echo "$(if $(PARTS),$(addprefix $(notdir $(VARIANT_DIR)).,$(PARTS)),$(notdir $(VARIANT_DIR)))" > $@
+
+# The files that the runs of a variant share (a test ROM, for example) are
+# made once before the parts start, so that two parts never write one file
+# at the same time.
+prepare: | $(VARIANT_DIR).runs
+	+@$(MAKE) --no-print-directory $(MODE)-run PREPARE=1
+
+part-%: prepare
+	+@$(MAKE) --no-print-directory run-one PART=$*
+
+run-one: | $(if $(PART),,$(VARIANT_DIR).runs)
 
 FORCE:
 
 run-one: $(MODE)-run
-	@$(PYTHON) dv/results.py run --dir $(RUN_DIR) --name $(RUN_NAME) \
+	@$(PYTHON) dv/results.py run --dir $(RUN_DIR) --name $(RUN_NAME) $(if $(PART),--part $(PART)) \
 	    --known "$(KNOWN_FAIL)" --known-list $(KNOWN_ISSUES) $(if $(filter cov,$(MODE)),--build coverage)
 endif
 

@@ -1,4 +1,5 @@
 import argparse
+import ast
 import fnmatch
 import re
 import sys
@@ -35,6 +36,7 @@ def read_errors(path):
 
 def run(args):
     run_dir = Path(args.dir)
+    shown = f"{args.name}.{args.part}" if args.part else args.name
     results = run_dir / "results.xml"
     rc_file = run_dir / "sim.rc"
     rc = int(rc_file.read_text().strip() or 1) if rc_file.exists() else None
@@ -72,22 +74,22 @@ def run(args):
         if test["problem"] is None:
             passed += 1
             note = " (listed as a known failure)" if is_known else ""
-            print(f"  {args.name} {test['name']}: passed{note}")
+            print(f"  {shown} {test['name']}: passed{note}")
         elif is_known and (build_known or label in listed):
             known_failed += 1
-            print(f"  {args.name} {test['name']}: known failure: {test['problem']}")
+            print(f"  {shown} {test['name']}: known failure: {test['problem']}")
         else:
             failed += 1
             if is_known:
                 test["problem"] += f" (marked known but not named in {args.known_list})"
-            print(f"  {args.name} {test['name']}: FAILED: {test['problem']}")
+            print(f"  {shown} {test['name']}: FAILED: {test['problem']}")
             failures.append(f"test {test['name']}: {test['problem']}")
     for problem in extra:
         failed += 1
-        print(f"  {args.name}: FAILED: {problem}")
+        print(f"  {shown}: FAILED: {problem}")
         failures.append(f"run: {problem}")
     if failed:
-        print(f"  {args.name}: log in {run_dir}")
+        print(f"  {shown}: log in {run_dir}")
     (run_dir / "failures").write_text("".join(f"{line}\n" for line in failures))
     (run_dir / "counts").write_text(f"{passed} {failed} {known_failed}\n")
     return 1 if failed else 0
@@ -102,7 +104,12 @@ def total(args):
         if not variants:
             failed += 1
             print(f"{suite}: FAILED: suite did not start")
+        # A split variant lists its runs in VARIANT.runs.
+        runs = []
         for variant in variants:
+            runs_file = root / suite / f"{variant}.runs"
+            runs += runs_file.read_text().split() if runs_file.exists() else [variant]
+        for variant in runs:
             counts = root / suite / variant / "counts"
             if not counts.exists():
                 failed += 1
@@ -246,12 +253,23 @@ def coverage(args):
     return status
 
 
+def tests(args):
+    # The names of the cocotb tests in the given modules, in file order.
+    for module in args.modules:
+        for node in ast.parse(Path(module).read_text()).body:
+            if isinstance(node, ast.AsyncFunctionDef) and any(
+                    "cocotb.test" in ast.unparse(decorator) for decorator in node.decorator_list):
+                print(node.name)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
     one = commands.add_parser("run")
     one.add_argument("--dir", required=True)
     one.add_argument("--name", required=True)
+    one.add_argument("--part", default="")
     one.add_argument("--known", default="")
     one.add_argument("--known-list", default="")
     one.add_argument("--build", default="")
@@ -267,8 +285,11 @@ def main():
     counts.add_argument("--exclusions", required=True)
     counts.add_argument("--known-list", default="")
     counts.add_argument("--target", type=float, required=True)
+    names = commands.add_parser("tests")
+    names.add_argument("modules", nargs="+")
     args = parser.parse_args()
-    return {"run": run, "total": total, "formal": formal, "coverage": coverage}[args.command](args)
+    return {"run": run, "total": total, "formal": formal, "coverage": coverage,
+            "tests": tests}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -6,6 +6,7 @@ CHECKERS      := $(sort $(filter-out %_bind.sv,$(wildcard dv/checkers/*.sv))) \
                  $(sort $(wildcard dv/checkers/*_bind.sv))
 INCDIRS       := rtl/include rtl/alu
 VARIANTS      := small large
+SPLIT         := each
 RANDOM_START   = $(sort $(basename $(notdir $(filter %.v,$(shell cat rtl/skd_gnssdo.f rtl/common/skd_common.f)))))
 TIMEOUT       := 900
 

@@ -15,6 +15,7 @@ CHECKERS := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
 DEFINES  := SKD_STAT_ENSEMBLE
 RANDOM_START := skd_alu skd_srv skd_avar skd_ens
 VARIANTS := small large
+SPLIT    := each
 PARAMS   := N_TAU=11
 TIMEOUT  := 1800
 

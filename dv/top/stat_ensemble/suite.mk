@@ -13,6 +13,7 @@ DEFINES  := SKD_STAT_ENSEMBLE
 RANDOM_START := skd_alu skd_srv skd_avar skd_ens
 PARAMS   := N_TAU=11
 TIMEOUT  := 2400
+SPLIT    := each
 
 export STAT_N_TAU := 11
 

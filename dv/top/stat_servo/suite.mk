@@ -13,6 +13,7 @@ CHECKERS := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
             dv/checkers/skd_srv_checker.sv dv/checkers/skd_srv_bind.sv
 RANDOM_START := skd_alu skd_srv
 TIMEOUT  := 1800
+SPLIT    := each
 
 $(MODE)-run: $(SERVO_ROM)
 

@@ -4,6 +4,7 @@ SOURCES  := rtl/common/skd_ram_1rw.v rtl/common/skd_ram_1r1w.v rtl/avar/skd_avar
 CHECKERS := dv/checkers/skd_avar_checker.sv dv/checkers/skd_avar_bind.sv
 FILELISTS := dv/checkers/skd_common.f
 VARIANTS := large small stat budget
+SPLIT_stat := each
 
 ifeq ($(VARIANT),large)
 PARAMS := N_TAU=17

@@ -2,6 +2,7 @@ TOPLEVEL := skd_ens
 SOURCES  := rtl/ens/skd_ens_check.v rtl/ens/skd_ens_host.v rtl/ens/skd_ens.v
 CHECKERS := dv/checkers/skd_ens_checker.sv dv/checkers/skd_ens_bind.sv
 VARIANTS := two three inject stat
+SPLIT_stat := each
 
 export ENS_SUITE_VARIANT := $(VARIANT)
 

@@ -4,6 +4,7 @@ SOURCES  := rtl/lbk/skd_lbk.v rtl/lbk/skd_lbk_corr.v rtl/lbk/skd_lbk_regs.v \
 CHECKERS := dv/checkers/skd_lbk_checker.sv dv/checkers/skd_lbk_bind.sv
 TEST_MODULE := test_lbk,test_lbk_range
 VARIANTS := large small
+SPLIT    := each
 
 ifeq ($(VARIANT),large)
 PARAMS := N_IN=16
