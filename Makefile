@@ -56,10 +56,13 @@ top-%:
 long-%:
 	+@$(MAKE) --no-print-directory suite SUITE=$@ SUITE_DIR=dv/top/$*/long
 
+# The closing count is also kept in build/sim/total.txt, for .ci/run.
 test:
-	@rm -rf $(BUILD)/sim/*/*/counts $(BUILD)/sim/*/variants $(BUILD)/sim/*/*.runs
+	@rm -rf $(BUILD)/sim/*/*/counts $(BUILD)/sim/*/variants $(BUILD)/sim/*/*.runs \
+	    $(BUILD)/sim/total.txt
 	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=sim
-	@$(PYTHON) dv/results.py total --dir $(BUILD)/sim $(SUITES)
+	@$(PYTHON) dv/results.py total --dir $(BUILD)/sim $(SUITES) | tee $(BUILD)/sim/total.txt; \
+	    exit $${PIPESTATUS[0]}
 
 # The figures are taken over rtl/ less the exclusions, each of which has its
 # reason in the exclusions file. A figure under the target fails the run
