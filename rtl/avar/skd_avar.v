@@ -18,8 +18,8 @@ module skd_avar #(
     input  wire [`SKD_REG_ADDR_W-1:0] s_reg_addr,
     input  wire [`SKD_REG_DATA_W-1:0] s_reg_wdata,
     output wire                       s_reg_ack,
-    output reg  [`SKD_REG_DATA_W-1:0] s_reg_rdata,
-    output reg                        s_reg_err,
+    output wire [`SKD_REG_DATA_W-1:0] s_reg_rdata,
+    output wire                       s_reg_err,
 
     // MICROPROGRAM LOAD/STORE
     input  wire                      s_ls_rd,
