@@ -230,9 +230,9 @@ EFC DAC frame
 the DAC on the rising edge. Each half period of ``dac_sclk`` lasts ``SPI_DIV``
 cycles (0 counts as 1), and ``dac_cs_n`` rises one half period after the last
 falling edge. ``dac_cs_n`` falls in the cycle after the tick and stays low
-for 49 half periods. All three pins
-come from flops. Between frames ``dac_cs_n`` is high and ``dac_sclk`` and
-``dac_mosi`` are low.
+for 49 half periods. All three pins come from flops and are held idle
+while ``rst`` is high. Between frames ``dac_cs_n`` is high and ``dac_sclk``
+and ``dac_mosi`` are low.
 
 Load/store words
 ~~~~~~~~~~~~~~~~
