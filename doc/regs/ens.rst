@@ -33,17 +33,16 @@ Offset  Name              Access  Reset        Fields
 
 Members: j = 0 is A and j = 1 is B.
 
-The reset value of DEFAULT_AVAR suits the reset interval of 10 us, where it
-keeps the step test above the quantization noise of the phases
-(doc/units/ens.rst). At a 1 s interval it saturates V_j at 2^15 ns^2 and
-sets the sequencer's saturation flag until MIN_PAIRS, so the host writes
-DEFAULT_AVAR for the interval it uses.
+The reset value of DEFAULT_AVAR suits the reset interval of 10 us. At a 1 s
+interval it saturates V_j at 2^15 ns^2 and sets the sequencer's saturation
+flag until MIN_PAIRS, so the host writes DEFAULT_AVAR for the interval it
+uses.
 
 =======  ==========  =====================================================
 Offset   Name        Content
 =======  ==========  =====================================================
 +0x00    WEIGHT      [30:0] weight, 2^-30 (2^30 for A, 0 for B after reset)
-+0x04    FREQ_LO     frequency against the ensemble, 2^-32 ns per epoch
++0x04    FREQ_LO     fractional frequency against the ensemble, 2^-64
 +0x08    FREQ_HI     bits 63:32
 +0x0C    DROP        [15:0] epochs left in the drop
 +0x10    VAR_LO      variance in use, 2^-48 ns^2
