@@ -31,6 +31,8 @@
 .equ    EN_SRV_D_PREV, 0x141
 .equ    EN_ONE, 0x40000000
 .equ    EN_HALF, 0x20000000
+.equ    EN_V_FLOOR, 1553445925          ; q^2 / 12 in 2^-48 ns^2, q = 1 / 122.88 ns
+.equ    EN_ORIGIN, 0x20                 ; r35: x_AG took an origin
 
 ; register names of the section
 .reg    fa, r8
@@ -51,6 +53,11 @@
 .reg    dropn, r24
 .reg    inorm, r25
 .reg    ishift, r26
+.reg    enew, r27
+.reg    tau, r30
+.reg    rtau, r31
+.reg    pga, r48
+.reg    pgb, r49
 .reg    va, r50
 .reg    vb, r51
 .reg    ga, r52
@@ -66,7 +73,7 @@
 
 ; EPOCH ENTRY
 ; AT1 update of the ensemble phase, weights, step test and frequencies.
-; Leaves r40 = x_EG and r41 = its validity.
+; Leaves r40 = x_EG, r41 = its validity and r42 = f_A.
 ens_epoch:
         ld      fa, EN_A+EN_FREQ
         ld      fb, EN_B+EN_FREQ
@@ -80,52 +87,49 @@ ens_epoch:
         ld      dropa, EN_A+EN_DROP
         ld      dropb, EN_B+EN_DROP
         ld      x0, EN_PHASE
-        ld      r20, EN_DAC_LAST
         ld      gains, EN_GAINS
         ld      cap, EN_CAP
         ld      k2, EN_KSIGMA2
         ld      dropn, EN_DROP_EPOCHS
-        ld      r27, EN_AV_INTERVAL
+        ld      enew, EN_AV_INTERVAL
         ld      r28, EN_AV_PAIRS0
         ld      r29, EN_MIN_PAIRS
-        ld      r30, EN_SRV_GAIN
-        ld      r62, EN_SRV_D_PREV
-        ld      r63, EN_SRV_D_BASE
-        li      r31, 1000
+        ld      tau, EN_CACHE_INTERVAL
+        ld      rtau, EN_CACHE_RECIP
+        ld      r20, EN_SRV_D_BASE
         li      r3, 1
+        li      r4, 1000
         li      status, 0
 
-        ; interval in ns and its square, normalized
+        ; E_new in ns, and tau = E_old, the length of the epoch closed now
         andi    flaga, flaga, 3         ; unavailable and stepped are per epoch
         andi    flagb, flagb, 3
-        max     r27, r27, r3            ; at least 1 us before the first interval
-        andi    r4, flaga, 1            ; the ensemble has run since reset
-        nop     1
-        mul     r27, r27.lu, r31.lu     ; I in ns
+        max     enew, enew, r3          ; at least 1 us before the first interval
+        nop     2
+        mul     enew, enew.lu, r4.lu
         nop     4
-        mul     r1, r27.lu, r27.lu      ; I^2
+        bnez    tau, ens_tau_known
+
+        ; The first run after reset closes an epoch of E_new and takes the
+        ; steering from D_base, so that the ensemble starts on A's own time.
+        mov     r1, enew
+        st      r20, EN_DAC_LAST
+        call    recip                   ; 1/E_new = y 2^-s
+        shl     r3, r2, 32
+        mov     tau, enew
+        nop     1
+        or      rtau, r1, r3
+        st      enew, EN_CACHE_INTERVAL
+        nop     1
+        st      rtau, EN_CACHE_RECIP
+
+        ; tau^2, normalized
+ens_tau_known:
+        mul     r1, tau.lu, tau.lu
         nop     4
         clz     ishift, r1
         nop     2
         shlv    inorm, r1, ishift
-
-        ; DAC changes since the last run, fed forward to A as g dD
-        ; The first run after reset takes A's steering from D_base, so that
-        ; the ensemble starts on A's unsteered time.
-        bnez    r4, ens_feed
-        mov     r20, r63
-ens_feed:
-        nop     2
-        sub     r2, r62, r20
-        st      r62, EN_DAC_LAST
-        nop     1
-        mul     r1, r2.ls, r30.lu       ; g dD, fraction
-        mov     r2, r27
-        li      r3, 32
-        nop     2
-        call    mulhi                   ; frequency units
-        add     fa, fa, r1
-        add     fga, fga, r1
 
         ; drop countdown
         sltu    r3, r0, dropa
@@ -133,6 +137,29 @@ ens_feed:
         nop     2
         sub     dropa, dropa, r3
         sub     dropb, dropb, r4
+
+        ; Predictions over the closed epoch, f tau in 2^-32 ns, rounded to
+        ; nearest. A floor here would bias every frequency estimate by half
+        ; an LSB per epoch, 1.2e-14 at 10 us, which turns into 12 fs per
+        ; epoch once the interval grows to 1 s.
+        shls    r1, fa, 1
+        mov     r2, tau
+        li      r3, 33
+        nop     2
+        call    ens_round
+        mov     ga, r1
+        shls    r1, fb, 1
+        nop     2
+        call    ens_round
+        mov     gb, r1
+        shls    r1, fga, 1
+        nop     2
+        call    ens_round
+        mov     pga, r1
+        shls    r1, fgb, 1
+        nop     2
+        call    ens_round
+        mov     pgb, r1
 
         ; measurements, B against A in 2^-32 ns
         shr     r5, r35, 2
@@ -145,13 +172,13 @@ ens_feed:
         and     availb, r5, r6
         nop     2
         sub     dxb, xb, xlast
-        mov     ga, fa
-        nop     1
-        sub     gb, fb, dxb
+        nop     2
+        sub     gb, gb, dxb
 
-        ; variances at the epoch interval, measured or default
-        ; V = sigma^2 I^2 in 2^-48 ns^2 from the binary32 words: mantissa m and
-        ; exponent e give V = m * inorm_h * 2^(e - 70 - ishift), at least 1.
+        ; variances at tau, measured or default
+        ; V = sigma^2 tau^2 in 2^-48 ns^2 from the binary32 words: mantissa m
+        ; and exponent e give V = m * inorm_h * 2^(e - 70 - ishift), at least
+        ; V_FLOOR.
         max     r29, r29, r0
         li      r3, 1
         nop     2
@@ -187,7 +214,7 @@ ens_variance_words:
         mul     r1, r1.lu, inorm.hu
         sub     r3, r3, ishift          ; shift of B
         sub     r2, r2, ishift          ; shift of A
-        li      r7, 1
+        li      r7, EN_V_FLOOR
         sub     r5, r0, r3
         sub     r4, r0, r2
         max     r3, r3, r0
@@ -244,15 +271,17 @@ ens_variance_words:
         beqz    r3, ens_update
         ori     status, status, 8
 
-        ; which member stepped: GNSS decides while it is valid
+        ; which member stepped: GNSS decides while both readings span the
+        ; epoch without an origin of x_AG
         andi    r5, r35, 3
         and     r6, flaga, flagb
-        nop     2
+        andi    r7, r35, EN_ORIGIN
         xori    r5, r5, 3
         andi    r6, r6, 2
         nop     2
         bnez    r5, ens_drop
         beqz    r6, ens_drop
+        bnez    r7, ens_drop
         ori     status, status, 4
         sub     r1, r32, galast
         sub     r2, r33, gblast
@@ -260,8 +289,8 @@ ens_variance_words:
         shls    r1, r1, 16
         shls    r2, r2, 16
         nop     2
-        subs    r1, r1, fga             ; innovation of A against GNSS
-        subs    r2, r2, fgb
+        subs    r1, r1, pga             ; innovation of A against GNSS
+        subs    r2, r2, pgb
         nop     2
         subs    r5, r0, r1
         subs    r6, r0, r2
@@ -294,78 +323,124 @@ ens_update:
         nop     2
         bnez    r3, ens_weighted
         ori     status, status, 1       ; every member dropped, coast on A
-        mov     r1, fa
+        mov     r1, ga
         br      ens_phase
 ens_weighted:
         call    ens_mean
 ens_phase:
         mov     r20, r1                 ; change of x0 this epoch
-        andi    r3, gains, 31           ; KF
-        shr     r4, gains, 8
-        sltu    r5, r0, dropa
-        sltu    r6, r0, dropb
-        add     x0, x0, r20
-        andi    r4, r4, 31              ; KR
-        sub     r5, r0, r5              ; all ones while dropped
-        sub     r6, r0, r6
-
-        ; filter shift and rounding of each member, KR while dropped
-        sub     r7, r4, r3
-        add     r1, dxb, r20            ; dX_B + dx0
-        sub     r31, r20, fa            ; A against the ensemble
-        and     r48, r7, r5
-        and     r49, r7, r6
-        sub     r2, r1, fb
-        add     r48, r48, r3            ; shift of A
-        add     r49, r49, r3            ; shift of B
-        li      r28, 1
-        sub     r1, r32, galast         ; GNSS readings
+        add     r2, gb, dxb             ; p_B
+        sub     r22, ga, gb
+        add     x0, x0, r1
+        sub     r4, r0, availb
+        sub     r3, r32, galast         ; GNSS readings
         sub     r7, r33, gblast
-        shlv    r29, r28, r48
-        shlv    r30, r28, r49
-        shl     r1, r1, 16
+        sub     r62, r2, r20            ; B's prediction against the ensemble
+        and     r22, r22, r4            ; d = g_A - g_B while B is available
+        shl     r3, r3, 16
         shl     r7, r7, 16
-        shr     r29, r29, 1             ; rounding of A
-        shr     r30, r30, 1             ; rounding of B
-        sub     r1, r1, fga
-        sub     r7, r7, fgb
+        nop     1
+        sub     r24, r3, pga
+        sub     r25, r7, pgb
+
+        ; Innovations of A and B in 2^-48 ns, -w_B d and (1 - w_B) d, which
+        ; equal dx0 - p_A and dX_B + dx0 - p_B. Formed from the one product,
+        ; their weighted sum is zero to 2^-48 ns, so the rounding of the
+        ; phases cannot walk the frequency of the ensemble away.
+        shls    r1, r22, 19
+        mov     r2, wb
+        li      r3, 33
+        nop     2
+        call    ens_round               ; w_B d
+        shl     r23, r22, 16
+        sub     r22, r0, r1
+        nop     1
+        sub     r23, r23, r1
 
         ; Updates are masked off where their inputs are missing. They use
-        ; wrapping arithmetic, so that a masked one sets no saturation flag.
+        ; wrapping arithmetic before the mask, so that a masked one sets no
+        ; saturation flag.
         andi    r3, r35, 1              ; x_AG valid now and last epoch
         andi    r4, flaga, 2
         shr     r5, r35, 1
         andi    r6, flagb, 2
-        add     r31, r31, r29
-        add     r2, r2, r30
-        add     r1, r1, r29
-        add     r7, r7, r30
+        andi    r7, r35, EN_ORIGIN
         shr     r4, r4, 1
         andi    r5, r5, 1
         shr     r6, r6, 1
-        sarv    r31, r31, r48
-        sarv    r2, r2, r49
-        sarv    r1, r1, r48
-        sarv    r7, r7, r49
+        sltu    r7, r0, r7
+        nop     2
         and     r3, r3, r4
         and     r5, r5, r6
-        sub     r4, r0, availb
+        xori    r7, r7, 1               ; no origin
+        nop     2
+        and     r3, r3, r7
+        and     r5, r5, r7
+        nop     2
         sub     r3, r0, r3
         sub     r5, r0, r5
-        and     r2, r2, r4
-        and     r1, r1, r3
-        and     r7, r7, r5
-        add     fa, fa, r31
-        mov     r62, fb                 ; f_B before its update
+        nop     2
+        and     r24, r24, r3
+        and     r25, r25, r5
+
+        ; Filter shift of each member, KR while dropped, plus the shift of
+        ; 1/tau. What the shift lacks of 33 moves into the innovation, which
+        ; is small enough not to saturate there.
+        andi    r3, gains, 31           ; KF
+        shr     r4, gains, 8
+        sltu    r5, r0, dropa
+        sltu    r6, r0, dropb
+        shr     r1, rtau, 32            ; s of 1/tau
+        andi    r4, r4, 31              ; KR
+        sub     r5, r0, r5              ; all ones while dropped
+        sub     r6, r0, r6
+        addi    r1, r1, -16
+        sub     r4, r4, r3
+        nop     2
+        and     r5, r4, r5
+        and     r6, r4, r6
+        add     r3, r3, r1
+        li      r7, 33
+        nop     1
+        add     r5, r5, r3              ; k of A
+        add     r6, r6, r3              ; k of B
+        nop     2
+        sub     r26, r7, r5
+        sub     r29, r7, r6
+        nop     2
+        max     r26, r26, r0            ; left shift of A's innovations
+        max     r29, r29, r0
+        nop     2
+        add     r28, r5, r26
+        add     r63, r6, r29
+        addi    r48, r26, 16            ; GNSS innovations are in 2^-32 ns
+        addi    r49, r29, 16
+
+        ; f += u / (tau 2^K), in 2^-64
+        shlsv   r1, r22, r26
+        mov     r2, rtau
+        mov     r3, r28
+        nop     2
+        call    ens_round
+        add     fa, fa, r1
+        shlsv   r1, r24, r48
+        nop     2
+        call    ens_round
         add     fga, fga, r1
-        add     fgb, fgb, r7
-        add     fb, fb, r2
+        shlsv   r1, r23, r29
+        mov     r3, r63
+        nop     2
+        call    ens_round
+        add     fb, fb, r1
+        shlsv   r1, r25, r49
+        nop     2
+        call    ens_round
+        add     fgb, fgb, r1
 
         ; B's last reading, measured or predicted
         andi    r1, r35, 4
         andi    r2, flagb, 1
-        sub     r62, r62, r20
-        nop     1
+        nop     2
         bnez    r1, ens_ref_measured
         beqz    r2, ens_gnss_b_done
         add     xlast, xlast, r62
@@ -389,11 +464,38 @@ ens_gnss_b_done:
         nop     1
         or      flagb, flagb, r3
 
+        ; the new interval: E_old becomes E_new
+        sub     r1, enew, tau
+        nop     2
+        beqz    r1, ens_feed
+        mov     r1, enew
+        call    recip
+        shl     r3, r2, 32
+        st      enew, EN_CACHE_INTERVAL
+        nop     1
+        or      r2, r1, r3
+        nop     2
+        st      r2, EN_CACHE_RECIP
+
+        ; feed-forward of the code in force from this tick, g (D - D_last)
+ens_feed:
+        ld      r20, EN_DAC_LAST
+        ld      r1, EN_SRV_D_PREV
+        ld      r3, EN_SRV_GAIN
+        nop     4
+        sub     r2, r1, r20
+        st      r1, EN_DAC_LAST
+        nop     1
+        mul     r1, r2.ls, r3.lu        ; g dD, fraction
+        nop     4
+        add     fa, fa, r1
+        add     fga, fga, r1
+
         ; state back to the unit, then the weight check
-        st      fa, EN_A+EN_FREQ
         st      fb, EN_B+EN_FREQ
-        st      fga, EN_A+EN_FREQ_GNSS
         st      fgb, EN_B+EN_FREQ_GNSS
+        st      fa, EN_A+EN_FREQ
+        st      fga, EN_A+EN_FREQ_GNSS
         st      xlast, EN_B+EN_REF_LAST
         st      r32, EN_A+EN_GNSS_LAST
         st      r33, EN_B+EN_GNSS_LAST
@@ -407,43 +509,33 @@ ens_gnss_b_done:
         st      status, EN_STATUS
         st      r0, EN_CHECK
 
-        ; ensemble time against GNSS, in phase units
+        ; ensemble time against GNSS, in phase units, and f_A for the servo
         li      r1, 0x8000
-        nop     2
+        mov     r42, fa
+        nop     1
         add     r1, x0, r1
         andi    r41, r35, 1
         nop     1
         sar     r1, r1, 16
         nop     2
         sub     r40, r32, r1
+        ret
 
-        ; f_A for the servo, as a fraction: f_A 2^32 / I with 1/I cached
-        ld      r1, EN_CACHE_INTERVAL
-        ld      r2, EN_CACHE_RECIP
+; ROUNDED MULTIPLY HIGH
+; In r1 = x (signed), r2 = y (unsigned, bits 31:0), r3 = k (33 to 96).
+; Out r1 = round(x * y / 2^k), halves up.
+ens_round:
+        mul     r4, r1.lu, r2.lu, 32
+        mul     r5, r1.hs, r2.lu
+        addi    r6, r3, -33
         nop     3
-        sub     r3, r1, r27
+        add     r4, r4, r5              ; floor(x * y / 2^32)
         nop     2
-        beqz    r3, ens_recip_known
-        mov     r1, r27
-        call    recip                   ; 1/I = y 2^-s
-        shl     r3, r2, 32
-        st      r27, EN_CACHE_INTERVAL
-        nop     1
-        or      r2, r1, r3
+        sarv    r1, r4, r6              ; floor(x * y / 2^(k - 1))
         nop     2
-        st      r2, EN_CACHE_RECIP
-ens_recip_known:
-        shls    r1, fa, 19
-        shr     r3, r2, 32
+        addi    r1, r1, 1
         nop     2
-        addi    r3, r3, -13
-        li      r4, 32
-        nop     2
-        max     r3, r3, r4
-        nop     2
-        call    mulhi
-        mov     r42, r1
-        nop     2
+        sar     r1, r1, 1
         ret
 
 ; WEIGHTS

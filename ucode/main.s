@@ -34,14 +34,15 @@ inputs:
         ld      r39, LS_SRV_EPOCH
         ld      r10, LS_GREF_OFFSET
 
-        ; validity, from the pm flags (AG, AB, BG, e_T) and the gref status
+        ; validity, from the pm flags (AG, AB, BG, e_T, AG origin) and the
+        ; gref status
         andi    r11, r8, 0x9            ; x_AG and e_T keep their bits
         shr     r12, r8, 1
         shl     r13, r8, 1
         andi    r36, r9, 0x3            ; mode
         shr     r14, r9, 2
         andi    r12, r12, 0x2           ; x_BG to bit 1
-        andi    r13, r13, 0x4           ; x_AB to bit 2
+        andi    r13, r13, 0x24          ; x_AB to bit 2, x_AG origin to bit 5
         andi    r14, r14, 0x1
         or      r11, r11, r12
         addi    r39, r39, 1

@@ -298,7 +298,7 @@ r32          x_AG, phase of A against GNSS                                 phase
 r33          x_BG, phase of B against GNSS                                 phase
 r34          x_AB, phase of A against B                                    phase
 r35          validity: bit 0 x_AG, bit 1 x_BG, bit 2 x_AB, bit 3 e_T,      bits
-             bit 4 e (residual)
+             bit 4 e (residual), bit 5 x_AG took an origin
 r36          GNSS reference mode (0 tracking, 1 acquisition, 2 holdover)   code
 r37          residual e of the GNSS pulse from the nearest grid time       phase
 r38          e_T, output time (ToD) against GNSS                           phase
