@@ -1,3 +1,4 @@
+import math
 import os
 import sys
 
@@ -17,6 +18,8 @@ EPOCHS = int(os.environ.get("ENS_EPOCHS", "160"))
 LIMIT_NS = 1e-3  # ensemble time against the model
 GAIN = int(1e-12 * 2**64)  # EFC gain per DAC LSB
 DAC_BASE = 500000
+ORIGIN = 0x20  # r35: x_AG took an origin
+BIN_NS = 1 / 122.88  # interpolator bin
 
 
 def signed64(value):
@@ -43,7 +46,13 @@ async def count_pulses(clk, signal, counts):
             counts.append(1)
 
 
-async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity=None):
+async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity=None,
+              intervals=None, bin_ns=None):
+    """intervals: the interval in force from each epoch's tick, in us. The
+    change is signalled at the first tick of a new interval, and x_AG takes
+    its origin at the tick after it, as in the phase measurement. bin_ns
+    puts every x_AB reading on the interpolator's bins."""
+    intervals = intervals or [interval_us] * len(sources[0])
     bench = StatBench(dut, interval_us)
     bench.hats = []  # AVAR_A and AVAR_B words of every epoch
     await bench.start(gain=GAIN, dac_base=DAC_BASE)
@@ -61,17 +70,26 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
     pulses = []
     cocotb.start_soon(count_pulses(dut.clk, dut.member_drop, pulses))
     steer = 0.0  # phase that the DAC steering has added to A, ns
+    origin = 0.0  # x_AG and x_BG restart from zero at an origin
     for epoch in range(len(x_ag)):
         if epoch % 37 == 20:
             dac += int(rng.integers(-400, 400))
-        fine = to_fine([x_ag[epoch] + steer, x_bg[epoch], x_ab[epoch] + steer])
-        valid = validity[epoch] if validity else 7
-        await bench.epoch(fine, valid, dac_prev=dac)
+        changed = epoch > 0 and intervals[epoch] != intervals[epoch - 1]
+        origin_now = epoch > 1 and intervals[epoch - 1] != intervals[epoch - 2]
+        if origin_now:
+            origin = x_ag[epoch] + steer
+        reading_ab = x_ab[epoch] + steer
+        if bin_ns:
+            reading_ab = math.floor(reading_ab / bin_ns) * bin_ns
+        fine = to_fine([x_ag[epoch] + steer - origin, x_bg[epoch] - origin, reading_ab])
+        valid = (validity[epoch] if validity else 7) | (ORIGIN if origin_now else 0)
+        dut.interval_us.value = intervals[epoch]
+        await bench.epoch(fine, valid, dac_prev=dac, interval_changed=changed)
         words = [await bench.reg(WINDOW_AVAR, 0x100 + 4 * j) for j in (3, 4, 6)]
         sigma2 = [np.frombuffer(np.uint32(w).tobytes(), np.float32)[0] for w in words[:2]]
         bench.hats.append(words[:2])
         reference.epoch(*[f / FINE_PER_NS for f in fine], valid, [float(s) for s in sigma2],
-                        words[2], dac)
+                        words[2], dac, intervals[epoch])
         phase, weights, drop = await ensemble_state(bench)
         error = abs(phase - reference.x0)
         worst = max(worst, error)
@@ -84,7 +102,7 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
             assert abs(got - want) <= 4, f"epoch {epoch}: weights {weights}, model {reference.w}"
         drops.append((weights, drop))
         # The code in force from this tick steers A over the coming interval.
-        steer += (dac - DAC_BASE) * GAIN * 2.0**-64 * interval_us * 1000.0
+        steer += (dac - DAC_BASE) * GAIN * 2.0**-64 * intervals[epoch] * 1000.0
     dut._log.info("%d epochs: worst ensemble time error %.3g ps, worst program %d cycles",
                   len(x_ag), worst * 1e3, max(bench.cycles))
     return bench, drops, len(pulses)
@@ -216,3 +234,68 @@ async def coast_without_gnss(dut):
     weights, drop = history[step_at + 1]
     assert weights == [0, 0] and drop[0] > 0 and drop[1] > 0, f"no coast: {weights} {drop}"
     assert pulses == 2, f"{pulses} member_drop pulses"
+
+
+def spans(intervals):
+    """Length of the epoch that each tick closes, in ns. The first tick
+    closes nothing, and its reading is the origin of the series."""
+    return np.array([0.0] + [1000.0 * interval for interval in intervals[:-1]])
+
+
+def change_sources(rng, intervals, offset_b):
+    """White FM on A and B with B offset_b off A, white PM on GNSS."""
+    tau = spans(intervals)
+    epochs = len(intervals)
+    a = np.cumsum(rng.normal(0.0, 1e-11, epochs) * tau)
+    b = np.cumsum((rng.normal(0.0, 2e-11, epochs) + offset_b) * tau)
+    gnss = white_pm(rng, epochs, 0.05)
+    return a - gnss, b - gnss, a - b
+
+
+@cocotb.test()
+async def interval_change_10us_to_1ms(dut):
+    """10 us to 1 ms with B 1e-7 off A: the epoch of the change is closed
+    with 10 us, both members stay in, and the ensemble time follows the
+    model across the change."""
+    before, after = 120, 80
+    start_watchdog(dut.clk, (before + after) * 4000 + 10000)
+    intervals = [10] * before + [1000] * after
+    sources = change_sources(np.random.default_rng(31), intervals, 1e-7)
+    bench, history, pulses = await run(dut, 10, ONE, sources, intervals=intervals)
+    assert all(drop == [0, 0] for _, drop in history), "a member was dropped"
+    assert pulses == 0, f"{pulses} member_drop pulses"
+
+
+@cocotb.test()
+async def interval_change_10us_to_1s(dut):
+    """10 us to 1 s with B 1e-7 off A: the ensemble time stays within 1 ps
+    of the model after the change (2,000 epochs in the long variant)."""
+    before = 120
+    after = EPOCHS if EPOCHS > 160 else 100
+    start_watchdog(dut.clk, (before + after) * 4000 + 10000)
+    intervals = [10] * before + [1000000] * after
+    sources = change_sources(np.random.default_rng(32), intervals, 1e-7)
+    await run(dut, 10, ONE, sources, intervals=intervals)
+
+
+@cocotb.test()
+async def quiet_pair_at_reset_values(dut):
+    """Every register at its reset value, A and B free of noise of their
+    own, B 1.5e-9 off A and every x_AB reading on the interpolator's bins,
+    so x_AB holds one bin for hundreds of epochs and both hats sit at FLOOR.
+    GNSS carries 30 ps. No member may be dropped."""
+    start_watchdog(dut.clk, EPOCHS * 4000 + 10000)
+    rng = np.random.default_rng(16)
+    tau0 = 1e4
+    n = np.arange(EPOCHS)
+    gnss = white_pm(rng, EPOCHS, 0.03)
+    a = np.zeros(EPOCHS)
+    b = 1.5e-9 * tau0 * n + 0.3 * BIN_NS
+    bench, history, pulses = await run(dut, 10, ONE, (a - gnss, b - gnss, a - b),
+                                       bin_ns=BIN_NS)
+    floor = await bench.reg(WINDOW_AVAR, 0x008)
+    both = sum(1 for hat_a, hat_b in bench.hats if hat_a == floor and hat_b == floor)
+    assert both >= 10, f"both hats at the floor in only {both} epochs"
+    assert all(drop == [0, 0] for _, drop in history), "a member was dropped on a quiet pair"
+    assert pulses == 0, f"{pulses} member_drop pulses"
+    dut._log.info("both hats at the floor in %d epochs", both)
