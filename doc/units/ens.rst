@@ -126,13 +126,23 @@ Terms of the new epoch:
 The equations hold in float64 in the model. The program rounds in these
 places, and the model does not follow them:
 
-- p_j = floor(F_j tau / 2^32) in 2^-32 ns, where F_j is the word of f_j
-  and tau is in ns.
+- p_j = round(F_j tau / 2^32) in 2^-32 ns, halves up, where F_j is the
+  word of f_j and tau is in ns. A floor would bias every frequency by half
+  an LSB of phase per epoch, which is 1.2e-14 at 10 us and becomes 12 fs
+  per epoch once the interval grows to 1 s.
 - Each weighted product w_j g_j / 2^30 is rounded to the nearest 2^-32 ns,
   halves up.
-- A frequency step is floor(u y 2^(32 - s - K)), in 2^-64, where u is the
-  innovation in 2^-32 ns and 1/tau = y 2^-s is the sequencer's reciprocal
-  (relative error below 2^-30).
+- The innovations of A and B in step 9 are formed from d = g_A - g_B as
+  -w_B d / 2^30 and d - w_B d / 2^30, rounded to 2^-48 ns. These equal
+  dx0 - p_A and dX_B + dx0 - p_B exactly in real arithmetic, and their
+  weighted sum stays zero to 2^-48 ns. Formed one by one from rounded
+  phases, they would let the common frequency of the members walk by
+  about 1e-16 per 10 us epoch, which shows as picoseconds after a change
+  to 1 s.
+- A frequency step is round(U y 2^(16 - s - K)) in 2^-64, halves up, where U
+  is the innovation in 2^-48 ns and 1/tau = y 2^-s is the sequencer's
+  reciprocal (relative error below 2^-30). The GNSS innovations are in
+  2^-32 ns and are scaled to match.
 - The weights (below) lie within 2 LSB of the float64 formula, never above.
 - The feed-forward product g (D - D_last) is exact.
 
