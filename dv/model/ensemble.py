@@ -3,7 +3,8 @@ import math
 ONE = 1 << 30
 MEMBERS = ("A", "B")
 V_MIN = 2.0 ** -48                   # one LSB of V_j, ns^2
-V_MAX = 2.0 ** 15                    # V_j saturates here, ns^2
+V_LIMIT = 1 << 63                    # V_j saturates at 2^15 ns^2, in LSB
+V_FLOOR = 1_553_445_925              # q^2 / 12 in LSB, q the nominal bin of 8.138 ps
 
 
 class EnsembleConfig:
@@ -71,12 +72,16 @@ def weights(variances, active, cap):
 
 # ENSEMBLE
 class Ensemble:
-    """AT1 ensemble of A and B against A's clock, one call per epoch.
-    Phases in ns, frequencies in ns per epoch."""
+    """AT1 ensemble of A and B against A's clock, one call per program run.
+    Phases in ns, frequencies as plain fractions. The run closes the epoch
+    that its tick ended with the interval of the last run (E_old), then
+    takes the interval in force from the tick (E_new) and applies the terms
+    of the new epoch."""
 
     def __init__(self, config=None, interval_us=10):
         self.config = config or EnsembleConfig()
-        self.tau0 = interval_us * 1000.0
+        self.interval = interval_us * 1000.0     # E_new of the last run, ns
+        self.e_old = None                        # none before the first run
         self.x0 = 0.0
         self.freq = [0.0, 0.0]
         self.freq_gnss = [0.0, 0.0]
@@ -89,35 +94,42 @@ class Ensemble:
         self.drops = [0, 0]
         self.status = {}
 
-    def epoch(self, x_ag, x_bg, x_ab, valid, avar_a, avar_b, pairs0, dac):
-        """x_* in ns, valid as r35 (bit 0 x_AG, bit 1 x_BG, bit 2 x_AB),
-        avar_* the level-0 hat results and pairs0 its pair count, dac the
-        code in force from this tick. Returns x_EG (ns) and f_A (fraction)."""
+    def frequency_words(self):
+        """f_A and f_B as the program holds them, in 2^-64."""
+        return [value * 2.0 ** 64 for value in self.freq]
+
+    def epoch(self, x_ag, x_bg, x_ab, valid, avar_a, avar_b, pairs0, dac, interval_us=None):
+        """x_* in ns, valid as r35 (bit 0 x_AG, bit 1 x_BG, bit 2 x_AB, bit 5
+        x_AG took an origin), avar_* the level-0 hat results and pairs0 its
+        pair count, dac the code in force from this tick and interval_us the
+        interval in force from this tick (unchanged when None). Returns x_EG
+        (ns) and f_A (fraction)."""
         config = self.config
+        if interval_us is not None:
+            self.interval = interval_us * 1000.0
+        if self.e_old is None:
+            self.e_old = self.interval
+        tau = self.e_old
         ag_valid = bool(valid & 1)
         bg_valid = bool(valid & 2)
         ab_valid = bool(valid & 4)
-
-        # FEED-FORWARD
-        forward = config.efc_gain * (dac - self.dac_last) * self.tau0
-        self.freq[0] += forward
-        self.freq_gnss[0] += forward
-        self.dac_last = dac
+        origin = bool(valid & 32)
 
         # DROP COUNTDOWN
         self.drop = [max(0, count - 1) for count in self.drop]
 
-        # MEASUREMENTS
+        # PREDICTIONS AND MEASUREMENTS
+        predicted = [self.freq[0] * tau, self.freq[1] * tau]
         b_available = ab_valid and self.b_last is not None
         x_b = -x_ab
         change_b = x_b - self.b_last if b_available else 0.0
-        predicted = [self.freq[0], self.freq[1] - change_b]
+        terms = [predicted[0], predicted[1] - change_b]
 
         # VARIANCES
         measured = pairs0 >= max(config.min_pairs, 1)
         sigma2 = [avar_a, avar_b] if measured else list(config.default_avar)
-        variances = [min(max(math.floor(s * self.tau0 ** 2 / V_MIN), 1) * V_MIN, V_MAX)
-                     for s in sigma2]
+        variances = [min(max(math.floor(value * tau ** 2 / V_MIN), V_FLOOR), V_LIMIT) * V_MIN
+                     for value in sigma2]
         self.variances = variances
 
         # ACTIVE MEMBERS AND WEIGHTS
@@ -126,24 +138,22 @@ class Ensemble:
         w = weights(variances, active, config.cap)
 
         # STEP TEST
+        gnss_now = [(x_ag, ag_valid), (x_bg, bg_valid)]
+        gnss_pairs = [not origin and now[1] and last[1]
+                      for now, last in zip(gnss_now, self.gnss_last)]
         stepped = False
         gnss_decided = False
         if all(active):
-            mean = sum(w[j] * predicted[j] for j in range(2)) / ONE
+            mean = sum(w[j] * terms[j] for j in range(2)) / ONE
             k2 = config.ksigma2 / 256.0
-            candidates = [j for j in range(2)
-                          if (predicted[j] - mean) ** 2 > k2 * variances[j]]
-            # Pair test: the difference of the two predictions must itself
-            # lie outside k sigma of the pair, whose variance is V_A + V_B.
-            if (predicted[0] - predicted[1]) ** 2 <= k2 * (variances[0] + variances[1]):
+            candidates = [j for j in range(2) if (terms[j] - mean) ** 2 > k2 * variances[j]]
+            if (terms[0] - terms[1]) ** 2 <= k2 * (variances[0] + variances[1]):
                 candidates = []
             if candidates:
                 stepped = True
-                gnss_now = (x_ag, x_bg)
-                gnss_decided = (ag_valid and bg_valid and self.gnss_last[0][1]
-                                and self.gnss_last[1][1])
+                gnss_decided = all(gnss_pairs)
                 if gnss_decided:
-                    eta = [abs(gnss_now[j] - self.gnss_last[j][0] - self.freq_gnss[j])
+                    eta = [abs(gnss_now[j][0] - self.gnss_last[j][0] - self.freq_gnss[j] * tau)
                            for j in range(2)]
                     dropped = [0] if eta[0] >= eta[1] else [1]
                 else:
@@ -157,30 +167,37 @@ class Ensemble:
 
         # ENSEMBLE PHASE
         if any(active):
-            step_x0 = sum(w[j] * predicted[j] for j in range(2)) / ONE
+            step_x0 = sum(w[j] * terms[j] for j in range(2)) / ONE
         else:
-            step_x0 = self.freq[0]
+            step_x0 = predicted[0]
         self.x0 += step_x0
 
         # FREQUENCIES
         shifts = [config.kr if self.drop[j] else config.kf for j in range(2)]
-        freq_b_before = self.freq[1]
-        self.freq[0] += (step_x0 - self.freq[0]) / 2.0 ** shifts[0]
+        self.freq[0] += (step_x0 - predicted[0]) / (tau * 2.0 ** shifts[0])
         if b_available:
-            self.freq[1] += (change_b + step_x0 - self.freq[1]) / 2.0 ** shifts[1]
-        for j, (now, now_valid) in enumerate(((x_ag, ag_valid), (x_bg, bg_valid))):
-            last, last_valid = self.gnss_last[j]
-            if now_valid and last_valid:
-                self.freq_gnss[j] += (now - last - self.freq_gnss[j]) / 2.0 ** shifts[j]
+            self.freq[1] += (change_b + step_x0 - predicted[1]) / (tau * 2.0 ** shifts[1])
+        for j in range(2):
+            if gnss_pairs[j]:
+                change = gnss_now[j][0] - self.gnss_last[j][0]
+                self.freq_gnss[j] += ((change - self.freq_gnss[j] * tau)
+                                      / (tau * 2.0 ** shifts[j]))
 
         # READINGS
         if ab_valid:
             self.b_last = x_b
         elif self.b_last is not None:
-            self.b_last += freq_b_before - step_x0
-        self.gnss_last = [(x_ag, ag_valid), (x_bg, bg_valid)]
+            self.b_last += predicted[1] - step_x0
+        self.gnss_last = gnss_now
+
+        # NEW INTERVAL AND FEED-FORWARD
+        self.e_old = self.interval
+        forward = config.efc_gain * (dac - self.dac_last)
+        self.freq[0] += forward
+        self.freq_gnss[0] += forward
+        self.dac_last = dac
 
         self.status = {"coast": not any(active), "default": not measured,
                        "gnss_decided": gnss_decided, "stepped": stepped,
                        "available": available, "active": active}
-        return x_ag - self.x0, self.freq[0] / self.tau0
+        return x_ag - self.x0, self.freq[0]
