@@ -16,11 +16,12 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.join(HERE, "..", "..", "..")
 sys.path.insert(0, os.path.join(ROOT, "dv", "unit", "avar"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "lib"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from avar_bench import AvarStateModel  # noqa: E402
 from avar_math import FINE_PER_NS, AluModel, UnitMemory, assemble, f32, to_fine, white_fm, \
     white_pm  # noqa: E402
 from ens_bench import EnsStateModel  # noqa: E402
-from ens_math import EnsembleReference  # noqa: E402
+from ensemble import Ensemble, EnsembleConfig  # noqa: E402
 
 GAIN = int(1e-12 * 2**64)
 DAC_BASE = 500000
@@ -90,7 +91,9 @@ def sources(rng, epochs, intervals_ns, offset_b):
 def run(epochs_before, epochs_after, before_us, after_us, offset_b=1e-7, seed=21,
         log=print):
     """Change the interval after epochs_before epochs. Returns the worst
-    ensemble time error after the change (ns) and the worst program cycles."""
+    ensemble time error (ns), the same after the change, the worst program
+    cycles, the epochs whose drop counts differ from the model and the
+    model's drops per member."""
     rng = np.random.default_rng(seed)
     epochs = epochs_before + epochs_after
     interval = [before_us] * epochs_before + [after_us] * epochs_after
@@ -98,10 +101,11 @@ def run(epochs_before, epochs_after, before_us, after_us, offset_b=1e-7, seed=21
     lengths = [0.0] + [1000.0 * interval[n - 1] for n in range(1, epochs)]
     a, b, gnss = sources(rng, epochs, lengths, offset_b)
     program = EnsProgram(before_us)
-    reference = EnsembleReference(before_us, efc_gain=GAIN, dac_base=DAC_BASE)
+    reference = Ensemble(EnsembleConfig(efc_gain=GAIN * 2.0**-64, dac_base=DAC_BASE), before_us)
     dac = DAC_BASE
     worst = 0.0
     worst_after = 0.0
+    mismatches = 0
     origin_at = epochs_before + 1  # first reference after the change
     offset = 0.0
     steer = 0.0
@@ -116,17 +120,18 @@ def run(epochs_before, epochs_after, before_us, after_us, offset_b=1e-7, seed=21
         changed = n == epochs_before
         program.epoch(fine, validity, dac, interval[n], changed)
         hats, pairs = program.level0()
-        reference.epoch(*[f / FINE_PER_NS for f in fine], validity, hats, pairs, dac, interval[n])
+        reference.epoch(*[f / FINE_PER_NS for f in fine], validity, *hats, pairs, dac, interval[n])
         error = abs(program.phase() - reference.x0)
         worst = max(worst, error)
         if n >= epochs_before:
             worst_after = max(worst_after, error)
-        if program.ens.state[1][6] or reference.drop[1] or program.ens.state[0][6]:
-            log(f"epoch {n}: drops {[program.ens.state[j][6] for j in range(2)]}, "
-                f"model {reference.drop}")
+        drops = [program.ens.state[j][6] for j in range(2)]
+        if drops != reference.drop:
+            log(f"epoch {n}: drop counts {drops}, model {reference.drop}")
+            mismatches += 1
         # the code in force from this tick steers A over the coming interval
         steer += (dac - DAC_BASE) * GAIN * 2.0**-64 * 1000.0 * interval[n]
-    return worst, worst_after, max(program.cycles)
+    return worst, worst_after, max(program.cycles), mismatches, reference.drops
 
 
 def main():
@@ -137,11 +142,12 @@ def main():
     parser.add_argument("--to-us", type=int, default=1000000)
     parser.add_argument("--seed", type=int, default=21)
     options = parser.parse_args()
-    worst, worst_after, cycles = run(options.before, options.after, options.from_us,
-                                     options.to_us, seed=options.seed)
+    worst, worst_after, cycles, mismatches, drops = run(
+        options.before, options.after, options.from_us, options.to_us, seed=options.seed)
     print(f"worst ensemble time error {worst * 1e3:.4g} ps, after the change "
-          f"{worst_after * 1e3:.4g} ps, worst program {cycles} cycles")
-    return 0 if worst < 1e-3 else 1
+          f"{worst_after * 1e3:.4g} ps, worst program {cycles} cycles, drops {drops}, "
+          f"{mismatches} epochs with drop counts unlike the model")
+    return 0 if worst < 1e-3 and not mismatches else 1
 
 
 if __name__ == "__main__":

@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "avar"))
 from avar_math import FINE_PER_NS, aging, f32_bits, to_fine, white_fm, white_pm  # noqa: E402
-from ens_math import ONE, EnsembleReference  # noqa: E402
+from ensemble import ONE, Ensemble, EnsembleConfig  # noqa: E402
 from stat_bench import WINDOW_AVAR, WINDOW_ENS, StatBench  # noqa: E402
 from testbench import start_watchdog  # noqa: E402
 
@@ -60,8 +60,9 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
     await bench.reg(WINDOW_ENS, 0x010, min_pairs)
     if floor is not None:
         await bench.reg(WINDOW_AVAR, 0x008, f32_bits(floor))
-    reference = EnsembleReference(interval_us, cap=cap, efc_gain=GAIN, dac_base=DAC_BASE,
-                                  min_pairs=min_pairs)
+    config = EnsembleConfig(cap=cap, min_pairs=min_pairs, efc_gain=GAIN * 2.0**-64,
+                            dac_base=DAC_BASE)
+    reference = Ensemble(config, interval_us)
     rng = np.random.default_rng(77)
     x_ag, x_bg, x_ab = sources
     dac = DAC_BASE
@@ -88,13 +89,13 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
         words = [await bench.reg(WINDOW_AVAR, 0x100 + 4 * j) for j in (3, 4, 6)]
         sigma2 = [np.frombuffer(np.uint32(w).tobytes(), np.float32)[0] for w in words[:2]]
         bench.hats.append(words[:2])
-        reference.epoch(*[f / FINE_PER_NS for f in fine], valid, [float(s) for s in sigma2],
-                        words[2], dac, intervals[epoch])
+        reference.epoch(*[f / FINE_PER_NS for f in fine], valid, float(sigma2[0]),
+                        float(sigma2[1]), words[2], dac, intervals[epoch])
         phase, weights, drop = await ensemble_state(bench)
         error = abs(phase - reference.x0)
         worst = max(worst, error)
         assert error < LIMIT_NS, f"epoch {epoch}: ensemble {phase:.6f} ns, model {reference.x0:.6f}"
-        expected_sum = 0 if reference.coast else ONE
+        expected_sum = 0 if reference.status["coast"] else ONE
         assert sum(weights) == expected_sum, f"epoch {epoch}: weights {weights}"
         assert await bench.reg(WINDOW_ENS, 0x018) >> 16 & 1 == 0, "weight-sum error flagged"
         assert drop == reference.drop, f"epoch {epoch}: drops {drop}, model {reference.drop}"
