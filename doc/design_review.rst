@@ -270,3 +270,44 @@ reading found the cases below.
        FIFO is built from FIFOs of 16 and 64.
      - ``make lint``, ``make elab``; slot checker; ``unit-tsc``
        group_backlog
+
+Interval change
+---------------
+
+A review of the run-time change of the reference interval found the cases
+below in the ensemble (T2, T3) and the servo.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T2
+     - The run on the tick with ``interval_changed`` closes an epoch of the
+       old interval while the interval word already gives the new one, so
+       its predictions, variances, step test and frequency updates use the
+       wrong length.
+     - high
+     - The program keeps the interval of its last run (E_old) and closes
+       the epoch with it, then takes the new interval and applies the terms
+       of the new epoch, the DAC feed-forward among them. x_AG's origin
+       after the change keeps the GNSS frequencies and the GNSS decision
+       out of that epoch.
+     - ``unit-ens`` interval_change_10us_to_1ms; ``top-interval``
+   * - T3
+     - Frequencies held per epoch must be rescaled by E_new / E_old at a
+       change, which multiplies their rounding (12 fs per epoch after 10 us
+       to 1 s, tens of picoseconds over 2,000 epochs).
+     - high
+     - Frequencies are fractions in 2^-64 and are multiplied by the length
+       of the epoch for each prediction, so no state is rescaled. The
+       predictions round to nearest, and the innovations of A and B come
+       from one product, so the rounding of the phases cannot move the
+       common frequency of the members.
+     - ``unit-ens`` interval_change_10us_to_1s (160 epochs after the change
+       in CI, 2,000 with ``VARIANTS=long``); ``ens_program.py`` (2,000
+       epochs on the instruction-level model)

@@ -320,7 +320,9 @@ count 0x406, and the interval 0x304, which is E_new) and the servo words g
 (phase units, rounded), its validity (x_AG valid) in r41, and f_A (2^-64)
 in r42. It clobbers r1 to r31 and r48 to r63. It keeps E_old and its
 reciprocal in the scratch words and forms the reciprocal again only when
-the interval has changed.
+the interval has changed. With the Allan and servo sections the whole
+program took at most 2,705 cycles, in the epoch where every Allan level is
+due and B steps (``make unit-avar``, budget run).
 
 Configuration registers are shadowed and reach the program at the next tick
 (doc/regs/ens.rst).
@@ -328,18 +330,31 @@ Configuration registers are shadowed and reach the program at the next tick
 Tests
 -----
 
-``make unit-ens`` runs the unit with the program on the sequencer against
-the float64 model and checks every epoch's x0, weights, drops and status.
-The cases that concern the interval and the floor are:
+``make unit-ens`` runs the unit with the program on the sequencer, drives
+the Allan unit with it, and compares every epoch's x0, weights and drop
+counts with the float64 model (``dv/model/ensemble.py``). x0 must stay
+within 1 ps of the model. The cases that concern the interval and the floor
+are these:
 
-- a change from 10 us to 1 s with B 1e-7 off A, after which the ensemble
-  time must stay within 1 ps of the model over 2,000 epochs (CI runs 160
-  epochs after the change, ``VARIANTS=long`` the full 2,000),
-- a change from 10 us to 1 ms with B 1e-7 off A, ensemble time against the
-  model across the change,
-- a quiet pair at the reset values, with no member dropped,
-- a frequency step of 1e-8 in B, alone and under a cap of 0.7, which must
-  drop B in the same epoch as the model.
+- ``interval_change_10us_to_1ms``, 120 epochs at 10 us and 80 at 1 ms with
+  B 1e-7 off A. No member is dropped.
+- ``interval_change_10us_to_1s``, 120 epochs at 10 us and then 100 at 1 s
+  in CI. ``VARIANTS=long`` runs 2,000 epochs at 1 s.
+- ``quiet_pair_at_reset_values``, every register at reset, A and B free of
+  noise, B 1.5e-9 off A and x_AB on the interpolator's bins, so that both
+  hats sit at FLOOR. No member is dropped. A trial run with V_FLOOR set to
+  one LSB in the program (not committed) failed in epoch 33, where the
+  weights left the model's.
+- ``step_in_b_with_cap`` and ``step_in_b_at_reset_floor``, where a
+  frequency step of 1e-8 in B must drop B alone, in the epoch of the model.
+
+In the last CI run the worst error of x0 was 0.0145 ps in
+``interval_change_10us_to_1s`` and below 1e-5 ps in every other case.
+``ens_program.py`` runs the Allan and ensemble sections on the sequencer's
+instruction-level model against the same model. Its last run (400 epochs at
+10 us, then 2,000 at 1 s) stayed within 0.030 ps, dropped no member and
+matched every drop count. This covers the program for 2,000 epochs, not
+the RTL.
 
 Limits
 ------
@@ -366,3 +381,14 @@ Limits
   the intended recovery.
 - The program assumes that it runs in every epoch. An epoch that it misses
   is closed in the next run as if it were one epoch long.
+- The program forms w_B d with d = g_A - g_B shifted left by 19 bits, which
+  saturates (SHIFT) once abs(d) reaches 4,096 ns per epoch. The innovations
+  of the frequency updates are shifted left by up to 4 bits at 10 us (and
+  more for KR below 2), so a GNSS innovation above about 2 us per 10 us
+  epoch saturates too.
+- A frequency estimated on short epochs carries the noise of those epochs.
+  After a change from 10 us to 1 s it can miss by more than the pair
+  threshold at 1 s once MIN_PAIRS pairs at the new interval bring the
+  measured variances in, and a member is then dropped once and
+  re-estimated, as in ``ens_program.py`` (A at 10 us for 100 epochs, B
+  1e-7 off A, white FM of 1e-11 and 2e-11).
