@@ -156,7 +156,7 @@ class LoopRun:
         published = await bench.read(PM + 0x000)
         x_ab = (bool(published >> 1 & 1), signed(await bench.host.read64(PM + 0x018), 64))
         weights = [await bench.read(ENS + 0x100 + 32 * j) & 0x7FFFFFFF for j in range(2)]
-        frequencies = [signed(await bench.host.read64(ENS + 0x104 + 32 * j), 64) * 2.0 ** -32
+        frequencies = [signed(await bench.host.read64(ENS + 0x104 + 32 * j), 64) * 2.0 ** -64
                        for j in range(2)]
         gnss = None
         if self.measured_gnss:
@@ -186,9 +186,9 @@ class LoopRun:
                 for index, seen, record in self.records if index >= first]
 
     def frequencies(self, first=0):
-        """f_A and f_B against the ensemble (ps per epoch), design and model."""
-        return [(index, [round(value * 1e3, 4) for value in seen["frequencies"]],
-                 [round(value * 1e3, 4) for value in record["frequencies"]])
+        """f_A and f_B against the ensemble (1e-12), design and model."""
+        return [(index, [round(value * 1e12, 4) for value in seen["frequencies"]],
+                 [round(value * 1e12, 4) for value in record["frequencies"]])
                 for index, seen, record in self.records if index >= first]
 
     def weights(self, first=0):

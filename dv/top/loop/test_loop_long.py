@@ -92,5 +92,5 @@ async def test_b_step_with_cap(dut):
     run.compare_pulses(locked or 0, TOLERANCE_PS)
     dut._log.info(f"e_T (epoch, design ps, model ps) {run.measured(140)}")
     dut._log.info(f"weight of A (epoch, design, model) {run.weights(140)}")
-    dut._log.info(f"f_A, f_B (epoch, design ps, model ps) {run.frequencies(140)}")
+    dut._log.info(f"f_A, f_B (epoch, design 1e-12, model 1e-12) {run.frequencies(140)}")
     assert not run.failures, "\n".join(run.failures[:20])
