@@ -79,6 +79,7 @@ class EpochRun:
         self.servo_from = None               # ack cycle of the enable
         self.rate = 0                        # rate in force in the model
         self.rate_next = None                # rate of the last servo run
+        self.rate_tolerance = 1              # the program rounds at a half either way
         self.dac = DacSlave(dut, self.bench.cycles, self.stamp.clock)
         self.pulses = {}                     # epoch grid time -> (index, tag)
         self.results = []
@@ -96,6 +97,7 @@ class EpochRun:
             bench.reset = reset_and_deposit
         await self.gnss.start()
         await bench.write(IRQ_ENABLE, IRQ_EPOCH)
+        await self.configure()
         cocotb.start_soon(self._watch_irq())
         self.dac.start()
 
@@ -108,6 +110,9 @@ class EpochRun:
         await self.request_step(seconds, intervals, remainder, onto_utc=True)
         await self.epoch(send=False)
         assert self.tick == 2 * INTERVAL_CYCLES and self.step_pending is None
+
+    async def configure(self):
+        """Hook for registers that a run writes before the first tick."""
 
     async def _deposit(self):
         # Testbench action, not a feature of the block: the coarse count has
@@ -225,6 +230,7 @@ class EpochRun:
         self.results.append(result)
         await self._check_reference(result, label)
         await self._check_phases(result, label)
+        result["freq_a"] = await self.statistics(result, label)
         await self._run_servo(result, label)
         await bench.write(IRQ_STATUS, IRQ_EPOCH)
         return result
@@ -303,23 +309,40 @@ class EpochRun:
                 self.failures.append(f"{where}: {name} {seen[name]}, model {value}")
         result["phases"] = seen
         result["flags"] = status & 0x3F
+        result["model_phases"] = expected
+        result["model_flags"] = flags
+
+    async def statistics(self, result, label):
+        """Hook for a run that models the Allan and ensemble sections of
+        the program. It returns f_A for the servo model, or None for the
+        ensemble of A alone."""
+        return None
 
     async def _run_servo(self, result, label):
         where = f"{label} epoch at tick {result['tick']} ({result['interval']} us)"
         # The program's rate is rounded from a fixed-point product, which may
         # round the other way from float64 at a half.
         active = signed(await self.bench.read(RATE_ACTIVE), 32)
-        if abs(active - self.rate) > 1:
+        if abs(active - self.rate) > self.rate_tolerance:
             self.failures.append(f"{where}: RATE_ACTIVE {active}, model {self.rate}")
         if self.servo is None or result["tick"] <= self.servo_from:
             return
         error_valid = bool(result["flags"] & ET_VALID)
         outcome = self.servo.epoch(result["mode"], result["oc"] if error_valid else 0,
                                    error_valid, result["residual"], result["valid"], False,
-                                   result["interval"] * 1000.0)
+                                   result["interval"] * 1000.0, result["freq_a"])
         if outcome.step is not None or outcome.slew is not None:
             self.failures.append(f"{where}: the model's servo asks for a step or slew")
         self.rate_next = outcome.rate
+        if self.rate_tolerance > 1:
+            # The rate may then part from the model's within the tolerance,
+            # so the ToD of the testbench takes the program's rate once it
+            # has been checked.
+            written = signed(await self.bench.read(SRV + 0x38), 32)
+            if abs(written - outcome.rate) > self.rate_tolerance:
+                self.failures.append(f"{where}: RATE {written}, model {outcome.rate}")
+            else:
+                self.rate_next = written
         result["servo"] = (outcome.rate, outcome.dac)
 
     def check_dac_frames(self):

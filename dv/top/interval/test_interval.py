@@ -17,3 +17,13 @@ async def test_interval_20us_round_trip_servo(dut):
     run = await interval_round_trip(dut, 83, 20, 4, servo=True)
     dut._log.info(f"epochs {summary(run)}")
     assert not run.failures, "\n".join(run.failures[:30])
+
+
+@cocotb.test()
+async def test_interval_20us_round_trip_loop(dut):
+    # 10 us to 20 us and back with the loop closed from lock: DAC free, B
+    # present and the ensemble, weights, members and DAC frames against the
+    # model in every epoch.
+    run = await interval_round_trip(dut, 85, 20, 4, loop=True)
+    dut._log.info(f"epochs {summary(run)}")
+    assert not run.failures, "\n".join(run.failures[:30])
