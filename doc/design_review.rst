@@ -271,11 +271,12 @@ reading found the cases below.
      - ``make lint``, ``make elab``; slot checker; ``unit-tsc``
        group_backlog
 
-Interval change
----------------
+Change of the reference interval
+--------------------------------
 
-A review of the run-time change of the reference interval found the cases
-below in the ensemble (T2, T3) and the servo.
+The interval changes at run time, while the ensemble and the servo keep
+terms per epoch. A review of the servo and the ensemble by reading found
+the cases below.
 
 .. list-table::
    :header-rows: 1
@@ -308,6 +309,17 @@ below in the ensemble (T2, T3) and the servo.
        predictions round to nearest, and the innovations of A and B come
        from one product, so the rounding of the phases cannot move the
        common frequency of the members.
-     - ``unit-ens`` interval_change_10us_to_1s (160 epochs after the change
+     - ``unit-ens`` interval_change_10us_to_1s (100 epochs after the change
        in CI, 2,000 with ``VARIANTS=long``); ``ens_program.py`` (2,000
        epochs on the instruction-level model)
+   * - T4
+     - A servo aging-fit block that spans a change fits one slope over
+       epochs of two lengths and overwrites the slope in use. The slope is
+       kept per epoch, so holdover after 1 s to 500 ms applies twice the
+       aging and the time error grows quadratically.
+     - high
+     - The slope is kept per microsecond of elapsed time and holdover
+       multiplies it by the interval in force. The servo unit flags a tick
+       that changed the interval, and the program restarts the fit block
+       there.
+     - ``unit-srv`` test_interval_change_holdover
