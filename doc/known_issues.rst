@@ -105,10 +105,8 @@ Verification
 - The change from 10 us to 1 ms and back with the reference locked runs
   outside CI (``make long-interval``). CI runs the same case with 20 us
   (``make top-interval``). Both reach the whole second through a host step
-  of whole intervals. The servo is compared across the changes only with
-  the DAC pinned to D_base and without B. The ensemble across an interval
-  change is not tested, because its notes do not say what becomes of its
-  per-epoch frequencies there.
+  of whole intervals. A change to 1 s reaches the ensemble only in ``make
+  unit-ens`` and in ``dv/unit/ens/ens_program.py``, not at the top.
 - Registered acknowledges and valids of ``skd_alu``, ``skd_avar``,
   ``skd_dnl``, ``skd_ens``, ``skd_tod`` and ``skd_tsc`` (``s_reg_ack``,
   ``m_fine_valid`` and the ``m_*_valid`` outputs of ``skd_tsc``) can hold a
@@ -151,6 +149,17 @@ Limitations
   writes.
 - When GNSS noise swamps a frequency step (for example 2 ns at 10 us), the
   innovations cannot tell which member stepped.
+- A member frequency estimated on short epochs carries their noise. After a
+  change from 10 us to 1 s it can miss by more than the pair threshold at
+  1 s once MIN_PAIRS pairs at the new interval bring the measured
+  variances in, and a member is then dropped once and re-estimated
+  (``dv/unit/ens/ens_program.py`` with 100 epochs at 10 us before the
+  change).
+- The epoch program's fallback for a build without the ensemble section
+  integrates the phase of the closed interval with the interval in force
+  from the tick, so at a change its ensemble time moves by the steering
+  fed forward times the difference of the intervals. The product's
+  program always carries the ensemble section.
 - The rate and DAC code written in the epoch before an interval change are
   formed for the old interval and apply over the first interval of the new
   one, because the program cannot see a pending interval. For that interval

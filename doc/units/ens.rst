@@ -349,7 +349,10 @@ are these:
   frequency step of 1e-8 in B must drop B alone, in the epoch of the model.
 
 In the last CI run the worst error of x0 was 0.0145 ps in
-``interval_change_10us_to_1s`` and below 1e-5 ps in every other case.
+``interval_change_10us_to_1s`` and below 1e-5 ps in every other case. The
+last run of ``make unit-ens VARIANTS=long TESTCASE=interval_change_10us_to_1s``
+(2,000 epochs at 1 s) stayed within 0.599 ps. The other cases of the long
+variant were not run after this change.
 ``ens_program.py`` runs the Allan and ensemble sections on the sequencer's
 instruction-level model against the same model. Its last run (400 epochs at
 10 us, then 2,000 at 1 s) stayed within 0.030 ps, dropped no member and
