@@ -214,7 +214,7 @@ stays in one bin for many epochs, shows changes of g_A - g_B of one bin at
 most, with the unseen part of the steering in between, and k^2 q^2 / 6 >=
 q^2 holds for every k^2 >= 6 (KSIGMA2 >= 1,536). At k = 5 the pair
 threshold is 16.6 ps per epoch. The fixed-point state adds less than one
-LSB of V: a prediction is floored to 2^-32 ns, and the 2^-64 step of a
+LSB of V: a prediction is rounded to 2^-32 ns, and the 2^-64 step of a
 frequency moves it by at most 5.4e-11 ns per epoch at 1 s, so the floor is
 that of the readings alone.
 
