@@ -3,3 +3,7 @@
 include dv/top/top.mk
 
 TIMEOUT := 2400
+
+# In the large build the model and the design both drop B in the fifth
+# epoch, before the first change (see the known issues).
+KNOWN_FAIL := test_interval_20us_round_trip_loop

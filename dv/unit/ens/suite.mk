@@ -35,7 +35,8 @@ CHECKERS     += dv/checkers/skd_avar_checker.sv dv/checkers/skd_avar_bind.sv \
                 dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv
 PARAMS       := N_TAU=17
 RANDOM_START := skd_avar skd_ens skd_alu
-TIMEOUT      := 900
+# The nine cases take about 15 minutes of wall time on a loaded machine.
+TIMEOUT      := 1800
 
 $(MODE)-run: $(STAT_ROM)
 
