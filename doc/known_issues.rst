@@ -23,17 +23,14 @@ Failing tests
   against [1.1761e-14, 1.3261e-14], edf 2132.2), with every result within
   1.13e-7 of the float64 model. These are chance misses of the
   per-estimate target.
-- ``top-ens_reset`` ``test_reset_values_quiet_pair``: with A and B free of
-  noise of their own, x_AB reads the same bin for hundreds of epochs and
-  both level-0 hats sit at FLOOR, so V_A + V_B is two LSB and the pair
-  threshold is about 0.42 fs per epoch. The frequency estimates of A and B
-  differ by several fs per epoch (the feed-forward of the steering, which
-  the static reading does not show), and a member is dropped in the first
-  epoch on measured variances (epoch 36). The model drops the same member
-  in the same epoch, so the design follows the step test as written, and a
-  block at its reset values does not meet the rule that it drops no member
-  on noise when the A-B reading carries no noise. With white FM on A and B
-  (``test_reset_values_noise``) no member is dropped.
+- ``top-interval`` ``test_interval_20us_round_trip_loop`` in the large
+  build: the model drops B in the fifth epoch, when the measured variances
+  first apply, and the design drops it in the same epoch with the same
+  ensemble time and weights. B's frequency starts at zero and still misses
+  by more than the pair threshold there, which is the start-up recovery
+  that the ensemble notes describe. The case asks that B hold a share at
+  both changes and that no member be dropped, which this stimulus does not
+  give. The small build passes.
 
 Timing and layout
 -----------------
@@ -106,10 +103,8 @@ Verification
 - The change from 10 us to 1 ms and back with the reference locked runs
   outside CI (``make long-interval``). CI runs the same case with 20 us
   (``make top-interval``). Both reach the whole second through a host step
-  of whole intervals. The servo is compared across the changes only with
-  the DAC pinned to D_base and without B. The ensemble across an interval
-  change is not tested, because its notes do not say what becomes of its
-  per-epoch frequencies there.
+  of whole intervals. A change to 1 s reaches the ensemble only in ``make
+  unit-ens`` and in ``dv/unit/ens/ens_program.py``, not at the top.
 - The loop model counts a slew as seen from the slew left at the tick (16
   bound cycles or more), not cycle by cycle, so a slew that ends within a
   cycle of that boundary may be counted differently by the model and the
@@ -142,6 +137,17 @@ Limitations
   writes.
 - When GNSS noise swamps a frequency step (for example 2 ns at 10 us), the
   innovations cannot tell which member stepped.
+- A member frequency estimated on short epochs carries their noise. After a
+  change from 10 us to 1 s it can miss by more than the pair threshold at
+  1 s once MIN_PAIRS pairs at the new interval bring the measured
+  variances in, and a member is then dropped once and re-estimated
+  (``dv/unit/ens/ens_program.py`` with 100 epochs at 10 us before the
+  change).
+- The epoch program's fallback for a build without the ensemble section
+  integrates the phase of the closed interval with the interval in force
+  from the tick, so at a change its ensemble time moves by the steering
+  fed forward times the difference of the intervals. The product's
+  program always carries the ensemble section.
 - The rate and DAC code written in the epoch before an interval change are
   formed for the old interval and apply over the first interval of the new
   one, because the program cannot see a pending interval. For that interval
