@@ -23,17 +23,6 @@ Failing tests
   against [1.1761e-14, 1.3261e-14], edf 2132.2), with every result within
   1.13e-7 of the float64 model. These are chance misses of the
   per-estimate target.
-- ``top-ens_reset`` ``test_reset_values_quiet_pair``: with A and B free of
-  noise of their own, x_AB reads the same bin for hundreds of epochs and
-  both level-0 hats sit at FLOOR, so V_A + V_B is two LSB and the pair
-  threshold is about 0.42 fs per epoch. The frequency estimates of A and B
-  differ by several fs per epoch (the feed-forward of the steering, which
-  the static reading does not show), and a member is dropped in the first
-  epoch on measured variances (epoch 36). The model drops the same member
-  in the same epoch, so the design follows the step test as written, and a
-  block at its reset values does not meet the rule that it drops no member
-  on noise when the A-B reading carries no noise. With white FM on A and B
-  (``test_reset_values_noise``) no member is dropped.
 
 Timing and layout
 -----------------
