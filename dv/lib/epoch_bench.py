@@ -80,6 +80,7 @@ class EpochRun:
         self.rate = 0                        # rate in force in the model
         self.rate_next = None                # rate of the last servo run
         self.rate_tolerance = 1              # the program rounds at a half either way
+        self.rate_worst = 0
         self.dac = DacSlave(dut, self.bench.cycles, self.stamp.clock)
         self.pulses = {}                     # epoch grid time -> (index, tag)
         self.results = []
@@ -339,6 +340,7 @@ class EpochRun:
             # so the ToD of the testbench takes the program's rate once it
             # has been checked.
             written = signed(await self.bench.read(SRV + 0x38), 32)
+            self.rate_worst = max(self.rate_worst, abs(written - outcome.rate))
             if abs(written - outcome.rate) > self.rate_tolerance:
                 self.failures.append(f"{where}: RATE {written}, model {outcome.rate}")
             else:

@@ -48,6 +48,7 @@ class EnsembleEpochRun(EpochRun):
         self.epochs_planned = epochs_planned
         self.rate_tolerance = rate_tolerance(self.ensemble_config, epochs_planned)
         self.ensemble_records = []
+        self.worst = {"phase ps": 0.0, "frequency 2^-64": 0}
 
     async def configure(self):
         await self.bench.write(ENS + 0x010, self.ensemble_config.min_pairs)
@@ -81,6 +82,11 @@ class EnsembleEpochRun(EpochRun):
         pairs = await bench.host.read64(AVAR + 0x118)
 
         # COMPARE
+        worst = self.worst
+        worst["phase ps"] = max(worst["phase ps"], abs(phase - ensemble.x0) * 1e3)
+        worst["frequency 2^-64"] = max([worst["frequency 2^-64"]]
+                                       + [round(abs(a - b)) for a, b in
+                                          zip(frequencies, ensemble.frequency_words())])
         if abs(phase - ensemble.x0) > PHASE_TOLERANCE_NS:
             self.failures.append(f"{where}: ensemble phase {phase * 1e3:.4f} ps, model "
                                  f"{ensemble.x0 * 1e3:.4f} ps")
@@ -212,8 +218,13 @@ def loop_checks(run, frames):
                                 f"tick {run.results[index]['tick']}")
     if any(run.ensemble.drops):
         run.failures.append(f"model drops {run.ensemble.drops} across the changes")
-    run.bench.dut._log.info(f"ensemble (tick, interval, design ps, model ps, weights, model) "
-                            f"{run.ensemble_records}")
+    log = run.bench.dut._log
+    log.info(f"ensemble (tick, interval, design ps, model ps, weights, model) "
+             f"{run.ensemble_records}")
+    log.info(f"worst differences from the model: {run.worst}, RATE {run.rate_worst} LSB "
+             f"(tolerances {PHASE_TOLERANCE_NS * 1e3} ps, "
+             f"{frequency_tolerance(run.ensemble_config, run.epochs_planned)}, "
+             f"{run.rate_tolerance} LSB)")
 
 
 def summary(run):
