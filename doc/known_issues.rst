@@ -91,13 +91,21 @@ Verification
   count in cycle 1 (``make top-wrap``). The deposit also clears the flag of
   the time-of-day checker that arms its continuity assertion. A wrap reached
   by counting, 8.9 s after reset, is not simulated.
-- The change from 10 us to 1 ms and back with the reference locked runs
-  outside CI (``make long-interval``). CI runs the same case with 20 us
-  (``make top-interval``). Both reach the whole second through a host step
-  of whole intervals. The servo is compared across the changes only with
-  the DAC pinned to D_base and without B. The ensemble across an interval
-  change is not tested, because its notes do not say what becomes of its
-  per-epoch frequencies there.
+- The change from 10 us to 1 ms and back runs outside CI (``make
+  long-interval``), and CI runs the same change with 20 us (``make
+  top-interval``). Both reach the whole second through a host step of whole
+  intervals. Their closed-loop cases (DAC free, B present) compare the
+  ensemble time, the weights, STATUS, the drop counters, the member
+  frequencies, the level-0 pair count, the rate and every DAC frame with
+  the model in every epoch. The ensemble time is held to 1 ps. The
+  frequencies and the rate are held to a bound from the program's
+  roundings at 10 us (2,147,484 in 2^-64 and 35 LSB of the rate), far above
+  the 10,919 and 1 LSB seen in ``make top-interval`` on the small build, so
+  an error below that bound would pass. The 10 us to 1 ms change with B 1e-7 off A and the
+  loop closed is in ``make long-interval`` (``test_interval_1ms_b_offset``).
+  It passed on its own, in 43 minutes of wall time under a load of about
+  30. The closed-loop round trip to 1 ms was started with it, and the
+  remaining long cases were not run after the ensemble change.
 - Registered acknowledges and valids of ``skd_alu``, ``skd_avar``,
   ``skd_dnl``, ``skd_ens``, ``skd_tod`` and ``skd_tsc`` (``s_reg_ack``,
   ``m_fine_valid`` and the ``m_*_valid`` outputs of ``skd_tsc``) can hold a
