@@ -94,18 +94,20 @@ Verification
 - The change from 10 us to 1 ms and back runs outside CI (``make
   long-interval``), and CI runs the same change with 20 us (``make
   top-interval``). Both reach the whole second through a host step of whole
-  intervals. Their closed-loop cases (DAC free, B present) compare the
-  ensemble time, the weights, STATUS, the drop counters, the member
-  frequencies, the level-0 pair count, the rate and every DAC frame with
-  the model in every epoch. The ensemble time is held to 1 ps. The
-  frequencies and the rate are held to a bound from the program's
-  roundings at 10 us (2,147,484 in 2^-64 and 35 LSB of the rate), far above
-  the 10,919 and 1 LSB seen in ``make top-interval`` on the small build, so
-  an error below that bound would pass. The 10 us to 1 ms change with B 1e-7 off A and the
-  loop closed is in ``make long-interval`` (``test_interval_1ms_b_offset``).
-  It passed on its own, in 43 minutes of wall time under a load of about
-  30. The closed-loop round trip to 1 ms was started with it, and the
-  remaining long cases were not run after the ensemble change.
+  intervals. A change to 1 s reaches the ensemble only in ``make unit-ens``
+  and in ``dv/unit/ens/ens_program.py``, not at the top. The closed-loop
+  cases (DAC free, B present) compare the ensemble time, the weights,
+  STATUS, the drop counters, the member frequencies, the level-0 pair
+  count, the rate and every DAC frame with the model in every epoch. The
+  ensemble time is held to 1 ps. The frequencies and the rate are held to a
+  bound from the program's roundings at 10 us (2,147,484 in 2^-64 and 35
+  LSB of the rate), far above the 10,919 and 1 LSB seen in ``make
+  top-interval`` on the small build, so an error below that bound would
+  pass. The 10 us to 1 ms change with B 1e-7 off A and the loop closed is
+  in ``make long-interval`` (``test_interval_1ms_b_offset``). It passed on
+  its own, in 43 minutes of wall time under a load of about 30. The
+  closed-loop round trip to 1 ms was started with it, and the remaining
+  long cases were not run after the ensemble change.
 - Registered acknowledges and valids of ``skd_alu``, ``skd_avar``,
   ``skd_dnl``, ``skd_ens``, ``skd_tod`` and ``skd_tsc`` (``s_reg_ack``,
   ``m_fine_valid`` and the ``m_*_valid`` outputs of ``skd_tsc``) can hold a
@@ -148,6 +150,17 @@ Limitations
   writes.
 - When GNSS noise swamps a frequency step (for example 2 ns at 10 us), the
   innovations cannot tell which member stepped.
+- A member frequency estimated on short epochs carries their noise. After a
+  change from 10 us to 1 s it can miss by more than the pair threshold at
+  1 s once MIN_PAIRS pairs at the new interval bring the measured
+  variances in, and a member is then dropped once and re-estimated
+  (``dv/unit/ens/ens_program.py`` with 100 epochs at 10 us before the
+  change).
+- The epoch program's fallback for a build without the ensemble section
+  integrates the phase of the closed interval with the interval in force
+  from the tick, so at a change its ensemble time moves by the steering
+  fed forward times the difference of the intervals. The product's
+  program always carries the ensemble section.
 - The rate and DAC code written in the epoch before an interval change are
   formed for the old interval and apply over the first interval of the new
   one, because the program cannot see a pending interval. For that interval
