@@ -23,6 +23,15 @@ Failing tests
   against [1.1761e-14, 1.3261e-14], edf 2132.2), with every result within
   1.13e-7 of the float64 model. These are chance misses of the
   per-estimate target.
+- ``top-interval`` ``test_interval_20us_round_trip_loop`` on the large
+  build: B starts 3e-6 off A with its frequency at zero, and in the sixth
+  epoch, the first on measured variances (MIN_PAIRS 2), the model drops B.
+  The ensemble notes intend this for a member that starts far from its
+  frequency. The design drops B in the same epoch and agrees with the model in every compared value (ensemble time
+  within 0.0006 ps). B then holds no weight at either change, so the case
+  fails its own check that B is in the ensemble across the changes. It
+  passes on the small build. ``test_interval_20us_round_trip_loop_slow_b``
+  runs the same loop with B 3e-7 off A.
 
 Timing and layout
 -----------------

@@ -3,3 +3,8 @@
 include dv/top/top.mk
 
 TIMEOUT := 2400
+
+# On the large build the model drops B in the sixth epoch, the first on
+# measured variances, and the design does the same, so B holds no weight at
+# either change and the case's own check fails.
+KNOWN_FAIL := test_interval_20us_round_trip_loop

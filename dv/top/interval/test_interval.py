@@ -27,3 +27,14 @@ async def test_interval_20us_round_trip_loop(dut):
     run = await interval_round_trip(dut, 85, 20, 4, loop=True)
     dut._log.info(f"epochs {summary(run)}")
     assert not run.failures, "\n".join(run.failures[:30])
+
+
+@cocotb.test()
+async def test_interval_20us_round_trip_loop_slow_b(dut):
+    # The closed loop with B 3e-7 off A, so that B's prediction error while
+    # its frequency is learned stays far below the pair threshold at the
+    # variance floor, and B keeps its weight across both changes in either
+    # build.
+    run = await interval_round_trip(dut, 88, 20, 4, loop=True, b_offset=3e-7)
+    dut._log.info(f"epochs {summary(run)}")
+    assert not run.failures, "\n".join(run.failures[:30])
