@@ -27,11 +27,28 @@ Failing tests
   build: B starts 3e-6 off A with its frequency at zero, and in the sixth
   epoch, the first on measured variances (MIN_PAIRS 2), the model drops B.
   The ensemble notes intend this for a member that starts far from its
-  frequency. The design drops B in the same epoch and agrees with the model in every compared value (ensemble time
-  within 0.0006 ps). B then holds no weight at either change, so the case
-  fails its own check that B is in the ensemble across the changes. It
+  frequency. The design drops B in the same epoch and agrees with the
+  model in every compared value (ensemble time within 0.0006 ps). B then
+  holds no weight at either change, so the case fails its own check that B
+  is in the ensemble across the changes. It
   passes on the small build. ``test_interval_20us_round_trip_loop_slow_b``
   runs the same loop with B 3e-7 off A.
+- ``long-interval`` ``test_interval_1ms_round_trip_loop`` (outside CI) fails
+  in the same way on the small build: the model drops B in the seventh
+  epoch, the first on measured variances, the design drops it in the same
+  epoch and stays within 0.0015 ps of the model's ensemble time, and B
+  holds no weight at either change. The one-way change to 1 ms with B 1e-7
+  off A (``test_interval_1ms_b_offset``) keeps B in the ensemble and
+  passes. A round trip to 1 ms with a slow B has not been written or run.
+- ``top-stat_ensemble`` ``test_cap_b_step``: the case's variances at 10 us
+  (DEFAULT_AVAR 1e-16 and 9e-16, white FM of 1e-8 and 3e-8) give V_j of
+  about 0.01 to 0.09 ps^2, below V_FLOOR (5.519 ps^2). Both members then sit at
+  the floor and weigh the same, so the cap of 0.7 never acts, and the
+  frequency step of 1e-6 in B (10 ps per epoch) stays below the pair
+  threshold of 16.6 ps, so B is not dropped. The design and the model agree
+  in every epoch (x0 within 0.0001 ps, no drop in either). With both
+  members at the floor, the step test at 10 us finds a frequency step only
+  above about 1.7e-6.
 
 Timing and layout
 -----------------
@@ -110,13 +127,21 @@ Verification
   count, the rate and every DAC frame with the model in every epoch. The
   ensemble time is held to 1 ps. The frequencies and the rate are held to a
   bound from the program's roundings at 10 us (2,147,484 in 2^-64 and 35
-  LSB of the rate), far above the 10,919 and 1 LSB seen in ``make
-  top-interval`` on the small build, so an error below that bound would
-  pass. The 10 us to 1 ms change with B 1e-7 off A and the loop closed is
-  in ``make long-interval`` (``test_interval_1ms_b_offset``). It passed on
-  its own, in 43 minutes of wall time under a load of about 30. The
-  closed-loop round trip to 1 ms was started with it, and the remaining
-  long cases were not run after the ensemble change.
+  LSB of the rate), far above the 141,207 and 1 LSB seen at most, so an
+  error below that bound would pass. The DAC steps of these cases are too
+  small for the order of the feed-forward at a change to move the ensemble
+  time by 1 ps (about 0.24 ps at 10 us to 1 ms), so that order is checked
+  by ``make unit-ens`` only.
+- After the interval change of the ensemble these ran: ``make
+  top-interval`` on both builds (the slow-B loop case alone), ``make
+  long-interval`` with ``test_interval_1ms_b_offset`` and
+  ``test_interval_1ms_round_trip_loop`` alone, ``make top-ens_reset`` with
+  ``test_reset_values_quiet_pair`` on both builds and
+  ``test_reset_values_b_step`` on the small build, and ``make
+  top-stat_ensemble`` with ``test_cap_b_step`` alone. The locked and pinned
+  1 ms cases of ``long-interval``, ``test_reset_values_noise``, the large
+  build's ``test_reset_values_b_step``, ``test_ensemble_time`` of
+  ``top-stat_ensemble`` and ``top-loop`` were not run after the change.
 - Registered acknowledges and valids of ``skd_alu``, ``skd_avar``,
   ``skd_dnl``, ``skd_ens``, ``skd_tod`` and ``skd_tsc`` (``s_reg_ack``,
   ``m_fine_valid`` and the ``m_*_valid`` outputs of ``skd_tsc``) can hold a
