@@ -23,14 +23,32 @@ Failing tests
   against [1.1761e-14, 1.3261e-14], edf 2132.2), with every result within
   1.13e-7 of the float64 model. These are chance misses of the
   per-estimate target.
-- ``top-interval`` ``test_interval_20us_round_trip_loop`` in the large
-  build: the model drops B in the fifth epoch, when the measured variances
-  first apply, and the design drops it in the same epoch with the same
-  ensemble time and weights. B's frequency starts at zero and still misses
-  by more than the pair threshold there, which is the start-up recovery
-  that the ensemble notes describe. The case asks that B hold a share at
-  both changes and that no member be dropped, which this stimulus does not
-  give. The small build passes.
+- ``top-interval`` ``test_interval_20us_round_trip_loop`` on the large
+  build: B starts 3e-6 off A with its frequency at zero, and in the sixth
+  epoch, the first on measured variances (MIN_PAIRS 2), the model drops B.
+  The ensemble notes intend this for a member that starts far from its
+  frequency. The design drops B in the same epoch and agrees with the
+  model in every compared value (ensemble time within 0.0006 ps). B then
+  holds no weight at either change, so the case fails its own check that B
+  is in the ensemble across the changes. It
+  passes on the small build. ``test_interval_20us_round_trip_loop_slow_b``
+  runs the same loop with B 3e-7 off A.
+- ``long-interval`` ``test_interval_1ms_round_trip_loop`` (outside CI) fails
+  in the same way on the small build: the model drops B in the seventh
+  epoch, the first on measured variances, the design drops it in the same
+  epoch and stays within 0.0015 ps of the model's ensemble time, and B
+  holds no weight at either change. The one-way change to 1 ms with B 1e-7
+  off A (``test_interval_1ms_b_offset``) keeps B in the ensemble and
+  passes. A round trip to 1 ms with a slow B has not been written or run.
+- ``top-stat_ensemble`` ``test_cap_b_step``: the case's variances at 10 us
+  (DEFAULT_AVAR 1e-16 and 9e-16, white FM of 1e-8 and 3e-8) give V_j of
+  about 0.01 to 0.09 ps^2, below V_FLOOR (5.519 ps^2). Both members then sit at
+  the floor and weigh the same, so the cap of 0.7 never acts, and the
+  frequency step of 1e-6 in B (10 ps per epoch) stays below the pair
+  threshold of 16.6 ps, so B is not dropped. The design and the model agree
+  in every epoch (x0 within 0.0001 ps, no drop in either). With both
+  members at the floor, the step test at 10 us finds a frequency step only
+  above about 1.7e-6.
 
 Timing and layout
 -----------------
@@ -100,11 +118,31 @@ Verification
   count in cycle 1 (``make top-wrap``). The deposit also clears the flag of
   the time-of-day checker that arms its continuity assertion. A wrap reached
   by counting, 8.9 s after reset, is not simulated.
-- The change from 10 us to 1 ms and back with the reference locked runs
-  outside CI (``make long-interval``). CI runs the same case with 20 us
-  (``make top-interval``). Both reach the whole second through a host step
-  of whole intervals. A change to 1 s reaches the ensemble only in ``make
-  unit-ens`` and in ``dv/unit/ens/ens_program.py``, not at the top.
+- The change from 10 us to 1 ms and back runs outside CI (``make
+  long-interval``), and CI runs the same change with 20 us (``make
+  top-interval``). Both reach the whole second through a host step of whole
+  intervals. A change to 1 s reaches the ensemble only in ``make unit-ens``
+  and in ``dv/unit/ens/ens_program.py``, not at the top. The closed-loop
+  cases (DAC free, B present) compare the ensemble time, the weights,
+  STATUS, the drop counters, the member frequencies, the level-0 pair
+  count, the rate and every DAC frame with the model in every epoch. The
+  ensemble time is held to 1 ps. The frequencies and the rate are held to a
+  bound from the program's roundings at 10 us (2,147,484 in 2^-64 and 35
+  LSB of the rate), far above the 141,207 and 1 LSB seen at most, so an
+  error below that bound would pass. The DAC steps of these cases are too
+  small for the order of the feed-forward at a change to move the ensemble
+  time by 1 ps (about 0.24 ps at 10 us to 1 ms), so that order is checked
+  by ``make unit-ens`` only.
+- After the interval change of the ensemble these ran: ``make
+  top-interval`` on both builds (the slow-B loop case alone), ``make
+  long-interval`` with ``test_interval_1ms_b_offset`` and
+  ``test_interval_1ms_round_trip_loop`` alone, ``make top-ens_reset`` with
+  ``test_reset_values_quiet_pair`` on both builds and
+  ``test_reset_values_b_step`` on the small build, and ``make
+  top-stat_ensemble`` with ``test_cap_b_step`` alone. The locked and pinned
+  1 ms cases of ``long-interval``, ``test_reset_values_noise``, the large
+  build's ``test_reset_values_b_step``, ``test_ensemble_time`` of
+  ``top-stat_ensemble`` and ``top-loop`` were not run after the change.
 - The loop model counts a slew as seen from the slew left at the tick (16
   bound cycles or more), not cycle by cycle, so a slew that ends within a
   cycle of that boundary may be counted differently by the model and the
