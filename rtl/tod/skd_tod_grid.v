@@ -50,32 +50,35 @@ module skd_tod_grid (
   localparam [4:0] MUL_INDEX = 5'd5;
 
   // INTERVAL DECODE
-  // An interval divides 10^6 us when it is 2^a 5^b with a and b up to 6.
-  // The epoch count per second is then 2^(6-a) 5^(6-b), with no divide.
-  function [2:0] twos_of(input [6:0] value);
+  // An interval divides 10^6 us when it is 2^a 5^b with a and b up to 6, and
+  // then E is 2^(6-a) 5^(6-b). The write is compared with all 49 such values
+  // at once and the hits are ORed, which keeps the decode a few gates deep
+  // behind the register write data.
+  function [16:0] power_of_five(input integer exponent);
+    integer step;
     begin
-      if (value[0]) twos_of = 3'd0;
-      else if (value[1]) twos_of = 3'd1;
-      else if (value[2]) twos_of = 3'd2;
-      else if (value[3]) twos_of = 3'd3;
-      else if (value[4]) twos_of = 3'd4;
-      else if (value[5]) twos_of = 3'd5;
-      else if (value[6]) twos_of = 3'd6;
-      else twos_of = 3'd7;
+      power_of_five = 17'd1;
+      for (step = 0; step < exponent; step = step + 1) power_of_five = power_of_five * 17'd5;
     end
   endfunction
 
-  function [16:0] fives_left(input [19:0] odd);
-    case (odd)
-      20'd1:     fives_left = 17'd15625;
-      20'd5:     fives_left = 17'd3125;
-      20'd25:    fives_left = 17'd625;
-      20'd125:   fives_left = 17'd125;
-      20'd625:   fives_left = 17'd25;
-      20'd3125:  fives_left = 17'd5;
-      20'd15625: fives_left = 17'd1;
-      default:   fives_left = 17'd0;
-    endcase
+  function [17:0] interval_decode(input [19:0] value);  // {valid, E}
+    integer twos;
+    integer fives;
+    reg [19:0] us;
+    reg [16:0] eps;
+    begin
+      interval_decode = 18'd0;
+      for (twos = 0; twos <= 6; twos = twos + 1) begin
+        for (fives = 0; fives <= 6; fives = fives + 1) begin
+          us  = (20'd1 << twos) * {3'd0, power_of_five(fives)};
+          eps = (17'd1 << (6 - twos)) * power_of_five(6 - fives);
+          if (us >= 20'd10) begin
+            interval_decode = interval_decode | ({18{value == us}} & {1'b1, eps});
+          end
+        end
+      end
+    end
   endfunction
 
   reg decode_valid_reg;
@@ -88,11 +91,9 @@ module skd_tod_grid (
   reg [29:0] pend_ns_reg;
   reg [16:0] pend_eps_reg;
 
-  wire [2:0] write_twos = twos_of(interval_value[6:0]);
-  wire [19:0] write_odd = interval_value >> write_twos;
-  wire [16:0] write_fives = fives_left(write_odd);
-  wire write_ok = (write_twos != 3'd7) && (write_fives != 17'd0) && (interval_value >= 20'd10);
-  wire [16:0] write_eps = write_fives << (3'd6 - write_twos);
+  wire [17:0] write_decode = interval_decode(interval_value);
+  wire write_ok = write_decode[17];
+  wire [16:0] write_eps = write_decode[16:0];
   wire [29:0] decode_ns = ({10'd0, decode_us_reg} << 10) - ({10'd0, decode_us_reg} << 4) -
       ({10'd0, decode_us_reg} << 3);
 
