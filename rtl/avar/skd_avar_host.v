@@ -86,9 +86,8 @@ module skd_avar_host #(
   always @(*) begin
     rd_written = 1'b0;
     for (word_index = 0; word_index < 4 * N_TAU; word_index = word_index + 1) begin
-      if ({{(32 - RESULT_ADDR_W) {1'b0}}, rd_addr} == word_index) begin
-        rd_written = result_written[word_index];
-      end
+      rd_written = rd_written |
+          (result_written[word_index] && ({{(32 - RESULT_ADDR_W) {1'b0}}, rd_addr} == word_index));
     end
   end
 
