@@ -42,27 +42,27 @@ the same report before the closure work on area and timing beside them.
 =================================  =============  ============  ============
 Figure                             large, before  large         small
 =================================  =============  ============  ============
-Cells                              370,172        259,800       205,252
+Cells                              370,172        259,934       204,648
 Registers                          89,883         66,173        54,464
-Cell area                          89,449 um^2    74,191 um^2   45,265 um^2
-Setup WNS, report                  -95.8 ps       -22.6 ps      0.0 ps
-Setup TNS, report                  -1,891.6 ps    -93.0 ps      0.0 ps
-Failing endpoints, report          53             10            0
-Worst slack, report                -95.8 ps       -22.6 ps      +67.1 ps
-Worst path into reorder buffer     (not taken)    +287.3 ps     +196.0 ps
-Worst path out of reorder buffer   (not taken)    +287.3 ps     +320.4 ps
-Setup slack, layout estimate       +47 ps         +72 ps        +74 ps
+Cell area                          89,449 um^2    74,170 um^2   45,208 um^2
+Setup WNS, report                  -95.8 ps       0.0 ps        -42.6 ps
+Setup TNS, report                  -1,891.6 ps    0.0 ps        -1,383.6 ps
+Failing endpoints, report          53             0             75
+Worst slack, report                -95.8 ps       +43.2 ps      -42.6 ps
+Worst path into reorder buffer     (not taken)    +296.3 ps     +375.4 ps
+Worst path out of reorder buffer   (not taken)    +426.6 ps     +503.4 ps
+Setup slack, layout estimate       +47 ps         +69 ps        +38 ps
 =================================  =============  ============  ============
 
 The large build is measured by ``make synth SYNTH_FOCUS='u_tsc.u_buffer.*'``
 and the small one by ``make synth-small SYNTH_FOCUS='u_tsc.u_buffer.*'``.
 The focus setting adds the worst path into and out of the cells of the
 reorder buffer (``skd_tsc_buffer``), which includes the paths from the
-placement registers and the ports. In the large build both are the path
-from the delayed watermark through the loopback decision into a cell word.
-In the small build the worst path into the buffer runs from ``rst`` into the
-level of the free-slot list, and the worst path out of it from the input
-stage's valid bit through the insert selects into a cell word.
+placement registers and the ports. In both builds the worst path into the
+buffer runs from ``rst`` into the level of the free-slot list. The worst
+path out of it runs from the row register of the payload RAM into the
+output route in the large build, and from the level of the reorder cells
+into a cell word in the small build.
 
 The registers of the large build were cut mainly in two places, counted by
 instance in the netlist:
@@ -79,7 +79,7 @@ Part (``make synth``, large)           before    now
 
 The reorder cells keep only the sort key, the gate flags and a slot number,
 and the records wait in a payload RAM (three ``fakeregfile_128x64``
-macros). The two ``skd_tsc`` rows are from the run above, and the insert
+macros). The ``now`` column is from the run above, and the insert
 decided a cycle ahead adds 224 of their registers: the registered
 thermometer (one bit a cell), the input stage, and the delayed watermark
 and gate. The pulse outputs keep the seconds of their targets modulo 2^16.
@@ -89,26 +89,35 @@ the shared block.
 Known misses
 ------------
 
-In the run above the large build misses by 22.6 ps at ten endpoints, none
-of them in ``skd_tsc``. Seven lie in the grid of ``skd_tod``, from a
-register write-data bit into the interval decode (worst -22.6 ps), and
-three in the register file of ``skd_alu``, from an operand register into
-the hold of port A (worst -5.0 ps). The small build meets the clock. The
-RTL of both units is the same as in the run before this change, which we
-repeated with the same tools (``make synth`` on that tree). It gave the
-earlier figures again, with the two reorder endpoints at -28.4 ps, and no
-``skd_tod`` or ``skd_alu`` endpoint among its 30 worst paths, the last of
-which had 16.3 ps to spare. Synthesis sizes fan-out and select nets to its
-own estimate of the placed design, which meets the clock in both builds, so
-the report at the ideal clock moves by tens of picoseconds between closely
-related netlists.
+The large build meets the clock in the run above. Its worst path, with
+43.2 ps to spare, runs from an operand register of the sequencer's adder
+into the hold of register file port A. The paths of the grid's interval
+decode, which missed by up to 22.6 ps in the run before, are no longer
+among the 30 worst, the last of which has 76.5 ps to spare.
 
-The reorder insert path, which missed by 28.4 ps in the run before this
-one, no longer limits the clock. The insert position is now compared a
-cycle ahead and registered, and the paths into the reorder buffer meet the
-clock with 287.3 ps to spare in the large build and 196.0 ps in the small.
-The layout of ``skd_tsc`` (``make pnr``) met setup at the slow corner with
-191.9 ps to spare before this change and has not been run again.
+The small build (``make synth-small`` on the same tree) misses by 42.6 ps
+at 75 endpoints, all of them from ``rst`` into the storage of the tail FIFO
+of the capture unit's group FIFO. That path runs through the reset term of
+the FIFO's ready, which gates its write. The RTL of ``skd_tsc`` and of the
+shared FIFO is the same as in the run in which the small build met the
+clock with 67.1 ps to spare. Two small-build runs with the trial changes
+below missed on the same path by 109.9 ps and 153.1 ps, and a third missed
+by 27.9 ps in ``skd_pm_bedge`` instead. The figure follows how synthesis
+buffers the reset net, and we expect the fix in the reset gating of the
+FIFO's ready.
+
+Two further changes were tried in ``make synth`` and taken out again.
+Adding the sequencer's high word in E1 for both carries cleared the port A
+hold path but left a miss of 29.3 ps on the carry flag into the low add of
+E1. With the low half also taken by select, and the reference edge age of
+``skd_pm_bedge`` subtracted in 16-bit halves, the run missed by 88.3 ps at
+49 endpoints, in that age, in the branch compare from the E1 operand into
+the run counter (-76.0 ps) and in E1.
+
+The reorder insert path, compared a cycle ahead and registered, no longer
+limits the clock. The layout of ``skd_tsc`` (``make pnr``) met setup at the
+slow corner with 191.9 ps to spare before that change and has not been run
+again.
 
 The paths that failed before this work were fixed in the RTL as listed
 below.
@@ -122,7 +131,10 @@ skd_alu (mul)       four radix-4 Booth products as carry-save pairs in E1,
 skd_tod             grid accumulation in carry-save form and 15-bit halves,
                     counter fraction by carry select, increment former and
                     step preparation in 16-bit segments, pulse differences
-                    as split halves compared around zero
+                    as split halves compared around zero, interval decode
+                    as a parallel compare with every valid interval
+skd_avar (host)     written flag of a result word by AND-OR, not by a
+                    compare chain in priority order
 skd_lbk (sched)     gate edges added at the offset's width, record distance
                     and B record age as 16-bit halves
 skd_pm (ref)        span since the last reference by carry select, restart
