@@ -108,6 +108,14 @@ class Servo:
         return abs(result.quotient - round(result.quotient)) <= margin
 
     # EPOCH
+    def idle(self, interval_ns):
+        """An epoch with the servo disabled: the state is left as it is, but a
+        change of the interval still restarts the fit block."""
+        interval_us = int(round(interval_ns / 1000.0))
+        if interval_us != self.interval_us:
+            self._fit_restart()
+        self.interval_us = interval_us
+
     def epoch(self, mode, error, error_valid, residual, residual_valid, slewing,
               interval_ns, freq_a=None):
         """mode: GNSS reference mode, error: e_T (fine), residual: e (fine),
@@ -126,9 +134,7 @@ class Servo:
         # changed the interval, so that a fit never spans two intervals.
         interval_us = int(round(interval_ns / 1000.0))
         result.interval_changed = interval_us != self.interval_us
-        if result.interval_changed:
-            self._fit_restart()
-        self.interval_us = interval_us
+        self.idle(interval_ns)
 
         proportional = 0.0
         tracking = mode == TRACKING and error_valid and not slewing
