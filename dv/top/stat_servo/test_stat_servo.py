@@ -6,6 +6,7 @@ import cocotb
 sys.path.append(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "stat_common"))
 
 from board_bench import DacSlave  # noqa: E402
+from change_plant import ChangePlant, run_change_model  # noqa: E402
 from servo import HOLDOVER, Servo, ServoConfig  # noqa: E402
 from servo_plant import Plant, rms, run_model, schedule  # noqa: E402
 from stat_harness import SRV, StatHarness, phase_words, signed  # noqa: E402
@@ -15,6 +16,7 @@ SRV_CTRL = 0x00
 SRV_LOOP = 0x04
 CYCLES_PER_EPOCH = 1600
 FRAME_CYCLES = 240                   # 49 half periods of 4 cycles and margin
+CHANGE_EPOCH = 400                   # 16 epochs into the seventh fit block
 
 
 async def configure(harness, config):
@@ -22,11 +24,18 @@ async def configure(harness, config):
     await harness.write(SRV, SRV_CTRL, 1)
 
 
+def interval_ns(plant, epoch):
+    if isinstance(plant, ChangePlant):
+        return plant.interval_ns(epoch)
+    return plant.interval
+
+
 async def run_design(dut, plant, modes, config):
     """Closed loop of the design on the plant. Each epoch compares the run
     with a float64 servo fed the same inputs. Returns the mismatches."""
     harness = StatHarness(dut, watchdog=(len(modes) + 4) * CYCLES_PER_EPOCH * 4,
-                          interval_us=INTERVAL_US, start_delay=FRAME_CYCLES + 40)
+                          interval_us=int(interval_ns(plant, 0) / 1000),
+                          start_delay=FRAME_CYCLES + 40)
     await harness.start()
     dac = DacSlave(dut, harness.cycles).start()
     await configure(harness, config)
@@ -36,7 +45,10 @@ async def run_design(dut, plant, modes, config):
     rates = []
     expected_results = []
     for epoch, mode in enumerate(modes):
-        await harness.tick()
+        interval = interval_ns(plant, epoch)
+        changed = epoch and interval != interval_ns(plant, epoch - 1)
+        harness.interval_us = int(interval / 1000)
+        await harness.tick(interval_changed=changed)
         if epoch:
             # The frame of this tick carries the code of the last run.
             await harness.cycles.wait(FRAME_CYCLES)
@@ -46,7 +58,8 @@ async def run_design(dut, plant, modes, config):
             code = dac.frames[epoch][2]
             last = expected_results[-1]
             if code != last.dac:
-                if abs(code - last.dac) == 1 and shadow.near_boundary(last, plant.interval):
+                if (abs(code - last.dac) == 1
+                        and shadow.near_boundary(last, interval_ns(plant, epoch - 1))):
                     # Either floor is within the program's accuracy. Follow
                     # the design's code and check its rate against it.
                     shadow.dac_prev = code
@@ -60,13 +73,21 @@ async def run_design(dut, plant, modes, config):
             plant.advance(code, rates[-1])
         valid = mode != HOLDOVER
         error = plant.measured(epoch)
+        if changed:
+            # The case itself must meet a part-full block and a fitted slope.
+            block = 1 << config.fit_log2
+            dut._log.info(f"change at epoch {epoch}: {shadow.fit_count} epochs into the "
+                          f"block, model slope {shadow.slope:.4e} per us")
+            if not 0 < shadow.fit_count < block or shadow.slope == 0.0:
+                mismatches.append(f"epoch {epoch}: the change met {shadow.fit_count} epochs "
+                                  f"of the block and slope {shadow.slope}")
         words = phase_words(0, 0, 0, 0, e_t=error, e_t_valid=valid, mode=mode,
                             pulse=valid, residual=error)
         await harness.run(words)
         rate = signed(int(dut.loop_rate.value), 32)
         rates.append(rate)
         expected_results.append(shadow.epoch(mode, error, valid, error, False, False,
-                                             plant.interval))
+                                             interval))
         if not int(dut.loop_rate_enable.value):
             mismatches.append(f"epoch {epoch}: loop_rate_enable low")
     if dac.errors:
@@ -80,14 +101,19 @@ async def run_design(dut, plant, modes, config):
 RUNS = {}
 
 
-async def scenario(dut, name, tracking, holdover, seed):
+async def scenario(dut, name, tracking, holdover, seed, intervals_us=None):
     """Design and model runs of one case, kept for the tests that read
     them, so that a case is simulated once per run of the suite."""
     if name not in RUNS:
         config = ServoConfig(tc_log2=4, fit_log2=6)
         modes = schedule(tracking, holdover)
-        model, _ = run_model(Plant(len(modes), config=config, seed=seed), modes, config)
-        plant = Plant(len(modes), config=config, seed=seed)
+        if intervals_us is None:
+            model, _ = run_model(Plant(len(modes), config=config, seed=seed), modes, config)
+            plant = Plant(len(modes), config=config, seed=seed)
+        else:
+            model, _ = run_change_model(ChangePlant(intervals_us, config=config, seed=seed),
+                                        modes, config)
+            plant = ChangePlant(intervals_us, config=config, seed=seed)
         mismatches = await run_design(dut, plant, modes, config)
         RUNS[name] = (plant, model, mismatches)
     return RUNS[name]
@@ -127,4 +153,32 @@ async def test_holdover_runs(dut):
     # The holdover case run by run: DAC code and rate of every run against
     # the model fed the same inputs.
     _, _, mismatches = await scenario(dut, "holdover", 400, 500, 12)
+    assert not mismatches, "\n".join(mismatches[:20])
+
+
+def change_intervals():
+    return [1_000_000] * CHANGE_EPOCH + [100_000] * 560
+
+
+@cocotb.test()
+async def test_holdover_across_change(dut):
+    # 400 tracking epochs at 1 s with 4e-14 aging per second, a change to
+    # 100 ms at a tick 16 epochs into a fit block, 60 more tracking epochs
+    # (a block that spanned the change would end after 48 of them), then 500
+    # epochs of holdover. The time error at the end must be within 1.2
+    # times the model's.
+    plant, model, _ = await scenario(dut, "change", 460, 500, 15, change_intervals())
+    design_error = abs(plant.x[-1])
+    model_error = abs(model.x[-1])
+    dut._log.info(f"time error after 500 holdover epochs across a change: design "
+                  f"{plant.x[-1]:.3f} ns, model {model.x[-1]:.3f} ns")
+    assert design_error <= 1.2 * model_error, \
+        f"holdover error {design_error:.3f} ns, model {model_error:.3f} ns"
+
+
+@cocotb.test()
+async def test_change_runs(dut):
+    # The case across a change run by run: DAC code and rate of every run
+    # against the model fed the same inputs and the interval of its tick.
+    _, _, mismatches = await scenario(dut, "change", 460, 500, 15, change_intervals())
     assert not mismatches, "\n".join(mismatches[:20])
