@@ -9,3 +9,8 @@ PARAMS      := N_IN=4 N_OUT=2 N_TAU=11
 TEST_MODULE := test_loop_long
 TIMEOUT     := 14400
 endif
+
+# The servo case across an interval change adds a few minutes to each build.
+ifneq ($(VARIANT),long)
+TIMEOUT := 1800
+endif

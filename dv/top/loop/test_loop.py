@@ -1,5 +1,6 @@
 import cocotb
 
+from change_case import ChangeRun
 from gref import ACQUISITION, TRACKING
 from loop_bench import IRQ_LOCK, LoopRun, locked_epoch
 
@@ -68,3 +69,17 @@ async def test_lock_after_lead(dut):
     if not compared:
         run.failures.append("no output pulse after lock to compare")
     assert not run.failures, "\n".join(run.failures[:20])
+
+
+@cocotb.test()
+async def test_servo_across_change(dut):
+    # The servo tracks from lock at 10 us and the interval changes to 20 us
+    # at the first second with its fit block part full. Every DAC frame and
+    # rate in force is compared with the servo model, and so are the
+    # reference's modes, up to four tracking epochs after the change.
+    case = ChangeRun(dut, 311, second_epoch=20, holdover=0, tracking_after=4, fitted=False)
+    await case.run_case()
+    dut._log.info(f"changes (tick, block epochs, slope per us) {case.changes}")
+    for line in case.around_changes():
+        dut._log.info(line)
+    assert not case.failures, "\n".join(case.failures[:20])

@@ -2,6 +2,7 @@ import math
 
 import cocotb
 
+from change_case import ChangeRun
 from gref import HOLDOVER, TRACKING
 from loop_bench import IRQ_HOLDOVER, IRQ_LOCK, IRQ_MEMBER_DROP, LoopRun, locked_epoch
 from loop import rms
@@ -94,3 +95,18 @@ async def test_b_step_with_cap(dut):
     dut._log.info(f"weight of A (epoch, design, model) {run.weights(140)}")
     dut._log.info(f"f_A, f_B (epoch, design ps, model ps) {run.frequencies(140)}")
     assert not run.failures, "\n".join(run.failures[:20])
+
+
+@cocotb.test()
+async def test_holdover_across_change(dut):
+    # 10 us to 20 us at the first second, a fit completed at 20 us, and back
+    # to 10 us at the next second with a block part full. Six tracking
+    # epochs later the pulses stop, and after 500 epochs of holdover at
+    # 10 us the output's time error must be within 1.2 times the model's.
+    # Every DAC frame and rate in force is compared with the servo model.
+    case = ChangeRun(dut, 411, second_epoch=30, holdover=500, back=True)
+    await case.run_case()
+    errors = case.compare_holdover()
+    dut._log.info(f"changes (tick, block epochs, slope per us) {case.changes}, "
+                  f"holdover error (design ps, model ps) {errors}")
+    assert not case.failures, "\n".join(case.failures[:20])
