@@ -123,6 +123,23 @@ Verification
   bound cycles or more), not cycle by cycle, so a slew that ends within a
   cycle of that boundary may be counted differently by the model and the
   design.
+- The servo across an interval change is compared with its model at the
+  top only from 10 us to 20 us, without B and with no completed aging fit
+  before the change (``make top-loop``, ``test_servo_across_change``). A
+  fitted slope carried across a change and 500 epochs of holdover after it
+  are tested on the servo and sequencer alone (``make top-stat_servo``, 1 s
+  to 100 ms), and at the top only in a case outside CI (``make top-loop
+  VARIANTS=long``, ``test_holdover_across_change``). The servo model at
+  the top takes f_A = g (D_prev - D_base), which holds only while A is the
+  sole member of the ensemble, so B sends no edges in these cases.
+- ``make top-reset_cycle`` checks the reset levels of the ports from the
+  first edge that samples ``rst`` high, because the interface specification
+  sets no level before it. In the half cycle before that edge the random
+  start leaves drawn values on ``pps_pulse``, ``pps_fine``, ``lbk_fine``,
+  ``lbk_sel``, ``fe_cal_sel`` and ``dac_sclk``. ``irq`` is checked from the
+  second reset cycle, because it is registered from the enabled status. A
+  loopback pulse is driven into reset only at the cycle where three quiet
+  epochs placed it, so the test relies on that placement repeating.
 
 Limitations
 -----------
