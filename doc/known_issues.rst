@@ -39,18 +39,14 @@ Timing and layout
 -----------------
 
 - The large build misses 480 MHz at the slow corner in synthesis by a
-  small margin (``make synth``: WNS -28.4 ps, TNS -56.7 ps, 2 failing
-  endpoints, from the placement key register of ``skd_tsc`` through the key
-  compare and insert select into one reorder cell). Synthesis drives the
-  key's fan-out and the select nets with weak cells because its own
-  estimate of the placed design meets the clock. The same path met with
-  75.8 ps to spare in the run before the last change, which touched only the
-  phase unit, and the small build meets the clock in this run (``make
-  synth-small``, where an earlier run of the reorder change missed by 66.9
-  ps). Registered key copies per group of 4 to 7 cells were tried and
-  synthesis merges them unless they are kept, and with them kept the large
-  build missed by 14.7 to 17.9 ps. After these attempts the one-hot select
-  form stands. The layout of ``skd_tsc`` meets the clock (``make pnr``).
+  small margin (``make synth``: WNS -22.6 ps, TNS -93.0 ps, 10 failing
+  endpoints). Seven lie in the grid of ``skd_tod`` (register write data
+  into the interval decode, worst -22.6 ps) and three in the register file
+  of ``skd_alu`` (operand register into the port A hold, worst -5.0 ps).
+  Their RTL is unchanged from a run in which they had at least 16.3 ps to
+  spare, so the miss follows the sizing of synthesis. The small build meets the clock (``make synth-small``), and the paths
+  into and out of the reorder buffer meet it with at least 287.3 ps to
+  spare in the large build (``make synth SYNTH_FOCUS='u_tsc.u_buffer.*'``).
 - Figures of both builds move by tens of picoseconds, at times more than
   100 ps, between closely related RTL forms, because synthesis sizes adders
   and buffers to its own layout estimate.
@@ -91,6 +87,11 @@ Verification
   one ``make formal`` run under a load average of about 25 from other work,
   and ``dnl/dnl_mono written`` took 434 s in that run. Both pass in 114 to
   150 s otherwise.
+- ``formal`` task ``tsc/merge once`` took 548 s and then 485 s in two runs
+  of ``make formal-task-tsc.merge.once`` under a load average of 25 to 40.
+  The tree before the group FIFO became one FIFO took 475 s beside the
+  second run, so the task can reach the 540 s limit of ``make formal`` on
+  a loaded machine whichever FIFO it reads.
 - ``make coverage`` starts its runs from zero instead of a random state.
   Under the coverage simulator the clock's first rise at time 0 counts as
   an edge before reset has cleared the flops, and the reset assertions of
@@ -109,16 +110,6 @@ Verification
   the DAC pinned to D_base and without B. The ensemble across an interval
   change is not tested, because its notes do not say what becomes of its
   per-epoch frequencies there.
-- Registered acknowledges and valids of ``skd_alu``, ``skd_avar``,
-  ``skd_dnl``, ``skd_ens``, ``skd_tod`` and ``skd_tsc`` (``s_reg_ack``,
-  ``m_fine_valid`` and the ``m_*_valid`` outputs of ``skd_tsc``) can hold a
-  drawn value in the first cycle of reset. Their checkers assert quiet only
-  from the second reset cycle, and only units in the same reset see them.
-  The outputs of ``skd_gref``, ``skd_pm``, ``skd_srv`` (but its DAC pins)
-  and the AXI ports of ``skd_csr`` are held low from the first cycle, and
-  ``make top-smoke top-axil`` pass at seeds 1 to 5.
-- The DAC pins of the servo come straight from flops and can hold a drawn
-  value in the first cycle of reset. The servo checker exempts that cycle.
 - The loop model counts a slew as seen from the slew left at the tick (16
   bound cycles or more), not cycle by cycle, so a slew that ends within a
   cycle of that boundary may be counted differently by the model and the

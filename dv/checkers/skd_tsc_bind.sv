@@ -12,7 +12,6 @@ bind skd_tsc skd_tsc_checker #(
     .accept_cal     (u_capture.in_cal_reg),
     .accept_coarse  (u_capture.in_coarse_reg),
     .group_overflow (group_overflow),
-    .group_tail_full(u_capture.u_group_fifo.tail_refused),
     .group_level    (8'(u_capture.group_level)),
     .flight_overflow(flight_overflow),
     .emit_valid     (emit_valid),
@@ -38,6 +37,10 @@ bind skd_tsc skd_tsc_checker #(
     .to_bedge       (u_route.to_bedge),
     .to_discard     (u_route.to_discard),
     .bedge_valid    (m_bedge_valid),
+    .decision_valid (m_decision_valid),
+    .hit_valid      (m_hit_valid),
+    .gnss_valid     (m_gnss_valid),
+    .rec_valid      (m_rec_valid),
     .epoch_tick     (epoch_tick),
     .reg_req        (s_reg_req),
     .reg_settled    (u_regs.settled_reg),
@@ -56,8 +59,8 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
 ) u_skd_tsc_reorder_checker (
     .clk          (clk),
     .rst          (rst),
-    .s_valid      (s_valid),
-    .s_key        (s_key),
+    .s_valid      (in_valid_reg),
+    .s_key        (in_key_reg),
     .watermark    (watermark),
     .valid_reg    (valid_reg),
     .cells        (cells),
@@ -72,7 +75,8 @@ bind skd_tsc_reorder skd_tsc_reorder_checker #(
     .m_valid      (m_valid),
     .m_key        (m_key),
     .m_sample     (m_sample),
-    .head_due_reg (head_due_reg)
+    .head_due_reg (head_due_reg),
+    .ahead_reg    (ahead_reg)
 );
 
 bind skd_tsc_buffer skd_tsc_slots_checker #(
@@ -90,5 +94,6 @@ bind skd_tsc_buffer skd_tsc_slots_checker #(
     .list_valid   (u_slots.list_valid),
     .list_ready   (u_slots.list_ready),
     .level        (level),
+    .staged       (u_reorder.in_valid_reg),
     .release_valid(release_valid)
 );
