@@ -125,12 +125,13 @@ Verification
   sole member of the ensemble, so B sends no edges in these cases.
 - ``make top-reset_cycle`` checks the reset levels of the ports from the
   first edge that samples ``rst`` high, because the interface specification
-  sets no level before it. In the half cycle before that edge the random
-  start leaves drawn values on ``pps_pulse``, ``pps_fine``, ``lbk_fine``,
-  ``lbk_sel``, ``fe_cal_sel`` and ``dac_sclk``. ``irq`` is checked from the
-  second reset cycle, because it is registered from the enabled status. A
-  loopback pulse is driven into reset only at the cycle where three quiet
-  epochs placed it, so the test relies on that placement repeating.
+  sets no level before it. In the half cycle before that edge, with
+  ``rst`` already high, the random start leaves drawn values on
+  ``pps_fine``, ``lbk_fine`` and ``lbk_sel`` in both builds. ``irq`` is
+  checked from the second reset cycle, because it is registered from the
+  enabled status. A loopback pulse is driven into reset only at the cycle
+  where three quiet epochs placed it, so the test relies on that placement
+  repeating.
 
 Limitations
 -----------
