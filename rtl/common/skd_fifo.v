@@ -39,6 +39,7 @@ module skd_fifo #(
 
     wire               push = s_valid & s_ready;
     wire               pop = m_valid & m_ready;
+    wire               store = s_valid & ~full_reg;
 
     // HANDSHAKES
     // Both sides are held off during reset so that no transfer is taken
@@ -49,8 +50,11 @@ module skd_fifo #(
     assign level   = level_reg;
 
     // STORAGE
+    // The write enable leaves out the reset term of s_ready, which keeps rst
+    // off the enable of every word. A word written during reset is never
+    // read, because reset clears the pointers and the empty flag.
     always @(posedge clk) begin
-        if (push) begin
+        if (store) begin
             storage[wr_ptr_reg] <= s_data;
         end
     end
