@@ -40,15 +40,6 @@ Failing tests
   holds no weight at either change. The one-way change to 1 ms with B 1e-7
   off A (``test_interval_1ms_b_offset``) keeps B in the ensemble and
   passes. A round trip to 1 ms with a slow B has not been written or run.
-- ``top-stat_ensemble`` ``test_cap_b_step``: the case's variances at 10 us
-  (DEFAULT_AVAR 1e-16 and 9e-16, white FM of 1e-8 and 3e-8) give V_j of
-  about 0.01 to 0.09 ps^2, below V_FLOOR (5.519 ps^2). Both members then sit at
-  the floor and weigh the same, so the cap of 0.7 never acts, and the
-  frequency step of 1e-6 in B (10 ps per epoch) stays below the pair
-  threshold of 16.6 ps, so B is not dropped. The design and the model agree
-  in every epoch (x0 within 0.0001 ps, no drop in either). With both
-  members at the floor, the step test at 10 us finds a frequency step only
-  above about 1.7e-6.
 
 Timing and layout
 -----------------
@@ -192,6 +183,14 @@ Limitations
   the new tag lies at or before the last closed tag, the epoch's correction
   is dropped as stale and the epoch counts NO_CORRECTION, whatever the host
   writes.
+- The step test never uses a variance below V_FLOOR (5.519 ps^2, the
+  quantization of one reading of B), so at a 10 us interval a member whose
+  frequency steps by less than about 1.7e-6 (17 ps per epoch at k = 5) is
+  not dropped when both variances sit at the floor. Such a step is followed
+  by the frequency estimate instead. ``top-stat_ensemble``
+  ``test_cap_b_step`` therefore runs its capped step case at noise levels a
+  hundred times those of its first case, where the variances lie above the
+  floor.
 - When GNSS noise swamps a frequency step (for example 2 ns at 10 us), the
   innovations cannot tell which member stepped.
 - A member frequency estimated on short epochs carries their noise. After a

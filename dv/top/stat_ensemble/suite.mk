@@ -20,8 +20,3 @@ export STAT_N_TAU := 11
 # Shared event counters and their checker
 SOURCES  += rtl/common/skd_event_counter.v
 CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv
-
-# The variances of this case lie below the step test's variance floor at
-# 10 us, so both members weigh the same and the 1e-6 step in B stays below
-# the pair threshold. Design and model agree in every epoch.
-KNOWN_FAIL := test_cap_b_step

@@ -145,11 +145,15 @@ async def test_ensemble_time(dut):
 @cocotb.test()
 async def test_cap_b_step(dut):
     # A is three times quieter than B, so its raw weight of 0.9 is held at a
-    # cap of 0.7. B steps by 1e-6 at epoch 200. GNSS must pin the step on B,
+    # cap of 0.7. B steps by 1e-4 at epoch 200. GNSS must pin the step on B,
     # A alone then carries 2^30 until B returns after DROP_EPOCHS.
+    # The noise levels lie a hundred times above those of the first case so
+    # that both variances at 10 us (about 100 and 900 ps^2) stand well above
+    # the step test's variance floor of 5.5 ps^2. Below it both members weigh
+    # the same and the cap never acts.
     cap = int(0.7 * ONE)
-    config = EnsembleConfig(cap=cap, default_avar=(1e-16, 9e-16))
-    series = sources(400, (1e-8, 3e-8, 1e-8), 202, b_step=(200, 1e-6))
+    config = EnsembleConfig(cap=cap, default_avar=(1e-12, 9e-12))
+    series = sources(400, (1e-6, 3e-6, 1e-6), 202, b_step=(200, 1e-4))
     state = {"capped": 0, "alone": 0}
 
     def check(epoch, weights, model, failures):
