@@ -12,7 +12,7 @@ export SDC_FILE    = $(SKD_SYN_DIR)skd_gnssdo.sdc
 # Every macro that the RAM wrappers can pick. The macros have one Liberty
 # view, which both corners take. They have no GDS of their own.
 SKD_MACROS = fakeram7_2048x39 fakeram_256x64 fakeram7_256x32 fakeram7_64x21 \
-             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+             fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS = $(foreach macro,$(SKD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SKD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

@@ -11,7 +11,6 @@ SINGLE_PORT = {
     "fakeram7_64x21": (64, 21, 5.5, 11.2),
 }
 REGISTER_FILE = {
-    "fakeregfile_128x64": (128, 64, 8.4, 33.6),
     "fakeregfile_64x64": (64, 64, 8.4, 28.0),
     "fakeregfile_32x46": (32, 46, 6.1, 16.8),
 }

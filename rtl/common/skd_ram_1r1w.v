@@ -47,7 +47,7 @@ module skd_ram_1r1w #(
 
         end else begin : g_macros
 
-            localparam KIND = best_macro(MACRO_FAKEREGFILE_128X64, MACRO_FAKEREGFILE_32X46);
+            localparam KIND = best_macro(MACRO_FAKEREGFILE_64X64, MACRO_FAKEREGFILE_32X46);
             localparam MACRO_D = macro_depth(KIND);
             localparam MACRO_W = macro_width(KIND);
             localparam MACRO_AW = $clog2(MACRO_D);
@@ -95,19 +95,7 @@ module skd_ram_1r1w #(
                     wire [MACRO_W-1:0] tile_wdata = wr_data_wide[c*MACRO_W+:MACRO_W];
                     wire [MACRO_W-1:0] tile_out;
                     assign tile_rdata[r*ROW_BITS+c*MACRO_W+:MACRO_W] = tile_out;
-                    if (KIND == MACRO_FAKEREGFILE_128X64) begin : g_128x64
-                        fakeregfile_128x64 u_macro (
-                            .wclk(clk),
-                            .wen_in(row_wen),
-                            .waddr_in(wr_tile_addr),
-                            .wdata_in(tile_wdata),
-                            .wmask_in({MACRO_W{1'b1}}),
-                            .rclk(clk),
-                            .ren_in(row_ren),
-                            .raddr_in(rd_tile_addr),
-                            .rdata_out(tile_out)
-                        );
-                    end else if (KIND == MACRO_FAKEREGFILE_64X64) begin : g_64x64
+                    if (KIND == MACRO_FAKEREGFILE_64X64) begin : g_64x64
                         fakeregfile_64x64 u_macro (
                             .wclk(clk),
                             .wen_in(row_wen),
