@@ -43,12 +43,12 @@ def number(sections, section, key, path):
         raise Missing(f"{path}: no number '{key}' in section '{section}'")
 
 
-def unit_row(folder, unit):
-    """Figures of one unit, and the list of its misses."""
-    base = folder / unit
+def unit_row(folder, name, design):
+    """Figures of one layout, and the list of its misses."""
+    base = folder / name
     flow = base / "flow"
-    reports = flow / "reports" / "asap7" / unit / "base"
-    logs = flow / "logs" / "asap7" / unit / "base"
+    reports = flow / "reports" / "asap7" / design / "base"
+    logs = flow / "logs" / "asap7" / design / "base"
 
     for stage, rc_file in (("synthesis", base / "synth" / "synth.rc"), ("layout", flow / "flow.rc")):
         rc = read(rc_file).strip()
@@ -105,19 +105,21 @@ def unit_row(folder, unit):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--title", default="Layout of the large build by unit")
+    parser.add_argument("units", nargs="+", help="UNIT, or FOLDER=DESIGN for a whole build")
     args = parser.parse_args()
     folder = pathlib.Path(args.dir)
 
-    header = ["unit", "cells", "area um2", "util %"]
+    header = ["layout", "cells", "area um2", "util %"]
     for name in TIMING:
         header += [f"{name} WNS", f"{name} TNS"]
     header += ["unrouted", "DRC", "equivalence", "wall s"]
     rows = []
     failures = []
-    for unit in args.units:
+    for entry in args.units:
+        unit, _, design = entry.partition("=")
         try:
-            row, misses = unit_row(folder, unit)
+            row, misses = unit_row(folder, unit, design or unit)
         except Missing as error:
             rows.append([unit] + ["-"] * (len(header) - 1))
             failures.append(f"{unit}: {error}")
@@ -131,7 +133,7 @@ def main():
 
     widths = [max(len(line[column]) for line in rows + [header]) for column in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
-    print("Layout of the large build by unit, ASAP7, clock clk 2083 ps, slacks in ps")
+    print(f"{args.title}, ASAP7, clock clk 2083 ps, slacks in ps")
     print()
     print(rule)
     print("  ".join(text.ljust(width) for text, width in zip(header, widths)).rstrip())
@@ -145,7 +147,7 @@ def main():
         for failure in failures:
             print(f"  {failure}")
         sys.exit(1)
-    print("every unit met timing at both corners, routed clean and was proved equal to its RTL")
+    print("every layout met timing at both corners, routed clean and was proved equal to its RTL")
 
 
 if __name__ == "__main__":
