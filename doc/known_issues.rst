@@ -50,21 +50,25 @@ Timing and layout
 - Figures of both builds move by tens of picoseconds, at times more than
   100 ps, between closely related RTL forms, because synthesis sizes adders
   and buffers to its own layout estimate.
-- ``make pnr``: two units leave router violations (M4 spacing, shorts,
-  corner spacing and end-of-line keep-out) at the pin edge of one
-  ``fakeregfile_128x64`` macro, where the macro's own M4 supply stripes end
-  0.048 um from its signal pins: ``skd_tod`` 266 and ``skd_tsc`` 261. In
-  ``skd_tsc`` every violation lies at the left edge of the first of its
-  three payload macros, and the other two route clean. Which macro is hit
-  depends on its place: an earlier run had ``skd_avar`` at 255 (311 with a
-  5 um halo) and ``skd_tod`` and ``skd_tsc`` clean. After these two
-  attempts the miss stands. ``skd_tod`` meets setup and hold at both
-  corners and is proved equal to its RTL. The flow writes no sign-off
-  report for ``skd_tsc`` once it stops at its violations, so its timing and
-  proof were not taken in the run of record.
-- The units are laid out and signed off one at a time. A path between two
-  units is timed at each end against the port budget (30% of the period),
-  never as a whole.
+- ``make pnr``: the proof of ``skd_alu`` ended without an answer at its
+  1800 s wall budget (5,344 compare points undecided), on a machine loaded
+  to three to four times its cores. A second attempt with a 2100 s budget was still running when these notes were written. Its layout meets setup and hold at
+  both corners and routes clean. Every other unit is proved.
+- ``make pnr-top-small``: the flat proof of the whole small build against
+  the whole RTL had not ended when these notes were written, so the whole
+  small build is not proved.
+- ``make pnr-top-large`` did not finish in the time of the run. It
+  was stopped in global placement after synthesis (259,958 cells, 28
+  macros), floorplan and macro placement, on one core of a loaded machine.
+  Its layout and proof are not taken, and the large build is laid out only
+  unit by unit.
+- The whole small build was laid out from the RTL before the reorder
+  buffer's insert-cycle change (one more payload slot and registered
+  watermark and gate in ``skd_tsc``). Every unit of ``make pnr`` and the
+  large build's run took the RTL with that change.
+- In ``make pnr`` a path between two units is timed at each end against
+  the port budget (30% of the period), never as a whole. The whole small
+  build times these paths and meets them.
 - The macros have one Liberty view, so paths through them are timed at BC
   with slow-corner macro delays.
 - The equivalence proofs of ``make pnr`` start from one cycle of reset and

@@ -1,23 +1,29 @@
 Layout
 ======
 
-The large build is laid out unit by unit. Every unit of ``skd_gnssdo`` is
-synthesized as its own top, with the parameters of its instance in
-``rtl/top/skd_gnssdo.v`` at N_IN=16, N_OUT=8 and N_TAU=17, and is then
-placed, routed and signed off with the same settings (``syn/config.mk``) and
-the same constraints (``syn/skd_gnssdo.sdc``). The tools that run each step
-are listed in ``tools/README.rst``.
+The block is laid out in two ways from one configuration
+(``syn/config.mk``) and one set of constraints (``syn/skd_gnssdo.sdc``).
+``make pnr`` lays out every unit of the large build on its own, and ``make
+pnr-top-small`` and ``make pnr-top-large`` lay out a whole build flat. The
+tools that run each step are listed in ``tools/README.rst``.
 
-Paths between units are timed only against the port budgets of the
-constraints, at each end. A path that leaves one unit through logic after
-its last flop and enters another through logic before its first flop is
-therefore not timed as a whole.
+In the per-unit layout every unit of ``skd_gnssdo`` is synthesized as its
+own top, with the parameters of its instance in ``rtl/top/skd_gnssdo.v`` at
+N_IN=16, N_OUT=8 and N_TAU=17. Paths between units are timed only against
+the port budgets of the constraints, at each end. A path that leaves one
+unit through logic after its last flop and enters another through logic
+before its first flop is therefore not timed as a whole there. The
+whole-build layout times these paths, and it is proved against the whole
+RTL in one equivalence job, because flat synthesis removes the unit ports,
+propagates constants across units and may share flops between them.
 
 Flow
 ----
 
 ``make pnr`` runs these steps for each unit and then prints one table of
-the results, which also goes to ``build/pnr/summary.txt``:
+the results, which also goes to ``build/pnr/summary.txt``. ``make
+pnr-top-small`` and ``make pnr-top-large`` run the same steps on the top at
+the build's parameters and write ``build/pnr/top-BUILD/summary.txt``:
 
 - synthesis against the RVT cells at the slow corner and the RAM macros, as
   ``make synth`` does for the whole block
@@ -26,13 +32,16 @@ the results, which also goes to ``build/pnr/summary.txt``:
   scripts for ASAP7
 - extraction and timing at both corners, with a sign-off report
   (``syn/layout_report.tcl``)
-- an equivalence proof of the routed netlist against the unit's RTL, with
+- an equivalence proof of the routed netlist against the unit's RTL (the
+  whole RTL for a whole build, in one job), with
   the macros compared at their pins, for every state that one cycle of
   reset leads to. An x of the RTL (a read past the end of an array, for
   one) may take any value in the netlist, as it may in synthesis.
 
 The units run three at a time on two cores each, smallest first. A unit's
 files are in ``build/pnr/UNIT``, and ``make pnr-UNIT`` runs one unit alone.
+A whole build runs on six cores in ``build/pnr/top-BUILD``. Neither
+whole-build target is part of ``make pnr`` or of CI.
 
 Settings
 --------
@@ -55,6 +64,14 @@ Hold repair                after the clock tree and after global routing, no
 The macros have one Liberty view each, which both corners read. Paths into
 and out of a macro are therefore timed at BC with the macro's slow-corner
 delays.
+
+The RAM wrappers do not pick the ``fakeregfile_128x64``. Its own M4 supply
+stripes start 0.024 um from its signal pins, and the router left 266
+violations in ``skd_tod`` and 261 in ``skd_tsc`` at that edge, which a 5 um
+halo made worse in another unit. The ``fakeregfile_64x64`` stripes start
+0.072 um from its pins, so the two-port wrapper now tiles with the 64x64 and
+32x46 register files. This costs more macros (28 in the large build against
+22).
 
 The reset reaches nearly every flop of a unit on one net, which synthesis
 leaves unbuffered. Until placement has buffered it, its delay is that of a
@@ -80,6 +97,62 @@ setup and hold WNS and TNS at both corners, unrouted nets, router
 violations, the result of the proof and the wall time of the three steps.
 The summary script fails on any miss, and on a missing report, section or
 line it cannot read.
+
+Results
+-------
+
+Slacks are in ps and wall times in seconds. The wall times were taken on a
+machine shared with other runs, at a load of three to four times its cores,
+so they are several times those of an idle machine.
+
+Per unit, large build (``make pnr``):
+
+========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
+unit      cells  area um2  util %  setup WC WNS  setup WC TNS  hold WC WNS  hold WC TNS  setup BC WNS  setup BC TNS  hold BC WNS  hold BC TNS  unrouted  DRC  equivalence  wall s
+========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
+skd_csr   5265   1136      44.0    603.0         0.0           27.6         0.0          669.8         0.0           32.5         0.0          0         0    proved       229
+skd_ens   7628   1092      42.7    497.3         0.0           29.2         0.0          1004.1        0.0           7.1          0.0          0         0    proved       271
+skd_avar  8771   5096      41.1    567.1         0.0           43.8         0.0          984.8         0.0           36.2         0.0          0         0    proved       319
+skd_pm    12188  1874      43.4    40.9          0.0           24.5         0.0          591.1         0.0           18.8         0.0          0         0    proved       317
+skd_dnl   16945  32661     40.4    405.2         0.0           47.5         0.0          967.2         0.0           16.2         0.0          0         0    proved       561
+skd_srv   20094  2858      42.6    355.0         0.0           20.1         0.0          578.9         0.0           32.2         0.0          0         0    proved       475
+skd_gref  27861  4122      43.1    65.8          0.0           35.7         0.0          526.1         0.0           15.8         0.0          0         0    proved       664
+skd_alu   32251  4581      42.3    436.3         0.0           51.8         0.0          1141.4        0.0           24.8         0.0          0         0    no answer    931
+skd_lbk   40327  5702      43.4    441.0         0.0           46.0         0.0          626.5         0.0           16.9         0.0          0         0    proved       1684
+skd_tod   48501  8082      42.6    270.0         0.0           47.2         0.0          826.3         0.0           20.1         0.0          0         0    proved       1095
+skd_tsc   71268  11320     42.9    210.5         0.0           48.4         0.0          836.8         0.0           12.6         0.0          0         0    proved       1696
+========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
+
+The proof of ``skd_alu`` ended without an answer at its wall budget (1800
+s) in this run, so it stands as not proved (``doc/known_issues.rst``). The
+RTL of every other unit is proved equal to its routed netlist.
+
+Whole builds (``make pnr-top-small``, ``make pnr-top-large``):
+
+=========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
+build      cells   area um2  util %  setup WC WNS  setup WC TNS  hold WC WNS  hold WC TNS  setup BC WNS  setup BC TNS  hold BC WNS  hold BC TNS  unrouted  DRC  equivalence  wall s
+=========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
+small      220444  47945     41.4    238.9         0.0           26.0         0.0          491.9         0.0           10.4         0.0          0         0    running      4916
+large      -       -         -       -             -             -            -            -             -             -            -            -         -    -            -
+=========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
+
+The whole small build routes clean and meets setup and hold at both
+corners. Its flat proof had not ended when this table was taken. The large
+build's run was stopped in global placement, after synthesis, floorplan and
+macro placement, because it could not finish in the time of the run.
+
+Synthesis of the whole builds in the same targets, at the slow corner and
+the period of the constraints:
+
+===========  =======  =========  ======  ========  ========  =============
+build        cells    registers  macros  WNS ps    TNS ps    failing ends
+===========  =======  =========  ======  ========  ========  =============
+small        204,777  54,287     19      0.0       0.0       0
+large        259,958  66,196     28      -3.7      -3.7      1
+===========  =======  =========  ======  ========  ========  =============
+
+The large build's one failing endpoint runs from the register write data of
+``skd_tod`` into the period register of one pulse output.
 
 Gate level
 ----------
