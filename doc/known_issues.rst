@@ -50,10 +50,10 @@ Timing and layout
 - Figures of both builds move by tens of picoseconds, at times more than
   100 ps, between closely related RTL forms, because synthesis sizes adders
   and buffers to its own layout estimate.
-- ``make pnr``: the proof of ``skd_alu`` ended without an answer at its
-  1800 s wall budget (5,344 compare points undecided), on a machine loaded
-  to three to four times its cores. A second attempt with a 2100 s budget was still running when these notes were written. Its layout meets setup and hold at
-  both corners and routes clean. Every other unit is proved.
+- ``make pnr``: the proof of ``skd_alu`` can end without an answer at the
+  default wall budget of 1800 s on a loaded machine (5,344 compare points
+  undecided in one run, at a load of three to four times the cores). A
+  second run with a budget of 2100 s proved it in 1063 s.
 - ``make pnr-top-small``: the flat proof of the whole small build against
   the whole RTL had not ended when these notes were written, so the whole
   small build is not proved.

@@ -117,15 +117,18 @@ skd_pm    12188  1874      43.4    40.9          0.0           24.5         0.0 
 skd_dnl   16945  32661     40.4    405.2         0.0           47.5         0.0          967.2         0.0           16.2         0.0          0         0    proved       561
 skd_srv   20094  2858      42.6    355.0         0.0           20.1         0.0          578.9         0.0           32.2         0.0          0         0    proved       475
 skd_gref  27861  4122      43.1    65.8          0.0           35.7         0.0          526.1         0.0           15.8         0.0          0         0    proved       664
-skd_alu   32251  4581      42.3    436.3         0.0           51.8         0.0          1141.4        0.0           24.8         0.0          0         0    no answer    931
+skd_alu   32251  4581      42.3    436.3         0.0           51.8         0.0          1141.4        0.0           24.8         0.0          0         0    proved       1994
 skd_lbk   40327  5702      43.4    441.0         0.0           46.0         0.0          626.5         0.0           16.9         0.0          0         0    proved       1684
 skd_tod   48501  8082      42.6    270.0         0.0           47.2         0.0          826.3         0.0           20.1         0.0          0         0    proved       1095
 skd_tsc   71268  11320     42.9    210.5         0.0           48.4         0.0          836.8         0.0           12.6         0.0          0         0    proved       1696
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 
-The proof of ``skd_alu`` ended without an answer at its wall budget (1800
-s) in this run, so it stands as not proved (``doc/known_issues.rst``). The
-RTL of every other unit is proved equal to its routed netlist.
+Every unit meets setup and hold at both corners, routes with no violation
+and no unrouted net, and is proved equal to its RTL. The first proof of
+``skd_alu`` ended without an answer at the default wall budget of 1800 s,
+and it was proved by ``make pnr-eq-skd_alu PNR_EQ_WALL=2100`` in 1063 s
+(its row gives that proof). ``skd_tod`` and ``skd_tsc`` now route clean,
+with 4 and 6 ``fakeregfile_64x64`` macros.
 
 Whole builds (``make pnr-top-small``, ``make pnr-top-large``):
 
