@@ -58,10 +58,11 @@ Timing and layout
   the whole RTL had not ended when these notes were written, so the whole
   small build is not proved.
 - ``make pnr-top-large`` did not finish in the time of the run. It
-  was stopped in global placement after synthesis (259,958 cells, 28
-  macros), floorplan and macro placement, on one core of a loaded machine.
-  Its layout and proof are not taken, and the large build is laid out only
-  unit by unit.
+  ran on one core of a loaded machine and was stopped in global routing,
+  after synthesis (259,958 cells, 28 macros), placement and the clock tree
+  (setup WNS +6.9 ps at WC after the clock tree's repair). Its sign-off,
+  router violations and proof are not taken, and the large build is signed
+  off only unit by unit.
 - The whole small build was laid out from the RTL before the reorder
   buffer's insert-cycle change (one more payload slot and registered
   watermark and gate in ``skd_tsc``). Every unit of ``make pnr`` and the

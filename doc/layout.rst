@@ -141,8 +141,10 @@ large      -       -         -       -             -             -            - 
 
 The whole small build routes clean and meets setup and hold at both
 corners. Its flat proof had not ended when this table was taken. The large
-build's run was stopped in global placement, after synthesis, floorplan and
-macro placement, because it could not finish in the time of the run.
+build's run, on one core, was stopped in global routing because it could
+not finish in the time of the run. After the clock tree and its timing
+repair it had 41% utilization and a setup WNS of +6.9 ps at WC, with no
+setup violation.
 
 Synthesis of the whole builds in the same targets, at the slow corner and
 the period of the constraints:
