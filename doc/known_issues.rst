@@ -55,8 +55,9 @@ Timing and layout
   undecided in one run, at a load of three to four times the cores). A
   second run with a budget of 2100 s proved it in 1063 s.
 - ``make pnr-top-small``: the flat proof of the whole small build against
-  the whole RTL had not ended when these notes were written, so the whole
-  small build is not proved.
+  the whole RTL was stopped undecided after 1200 s of its 1800 s budget,
+  for the time of the run. The whole small build is therefore not proved,
+  though it routes clean and meets setup and hold at both corners.
 - ``make pnr-top-large`` did not finish in the time of the run. It
   ran on one core of a loaded machine and was stopped in global routing,
   after synthesis (259,958 cells, 28 macros), placement and the clock tree

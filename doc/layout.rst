@@ -135,12 +135,14 @@ Whole builds (``make pnr-top-small``, ``make pnr-top-large``):
 =========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 build      cells   area um2  util %  setup WC WNS  setup WC TNS  hold WC WNS  hold WC TNS  setup BC WNS  setup BC TNS  hold BC WNS  hold BC TNS  unrouted  DRC  equivalence  wall s
 =========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
-small      220444  47945     41.4    238.9         0.0           26.0         0.0          491.9         0.0           10.4         0.0          0         0    running      4916
+small      220444  47945     41.4    238.9         0.0           26.0         0.0          491.9         0.0           10.4         0.0          0         0    stopped      4916
 large      -       -         -       -             -             -            -            -             -             -            -            -         -    -            -
 =========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 
 The whole small build routes clean and meets setup and hold at both
-corners. Its flat proof had not ended when this table was taken. The large
+corners. Its flat proof against the whole RTL was stopped undecided after 1200 s
+of its 1800 s budget, for the time of the run, so the small build is not
+proved whole. Its wall time leaves the proof out. The large
 build's run, on one core, was stopped in global routing because it could
 not finish in the time of the run. After the clock tree and its timing
 repair it had 41% utilization and a setup WNS of +6.9 ps at WC, with no
