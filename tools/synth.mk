@@ -13,7 +13,7 @@ ASAP7_WC_CELLS  = AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz 
                   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
                   SIMPLE_RVT_SS_nldm_211120.lib.gz
 ASAP7_MACROS    = fakeram7_2048x39 fakeram_256x64 fakeram7_256x32 fakeram7_64x21 \
-                  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+                  fakeregfile_64x64 fakeregfile_32x46
 SYNTH_LIBS      = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(ASAP7_WC_CELLS)) \
                   $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(ASAP7_MACROS)))
 
