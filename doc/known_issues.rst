@@ -44,16 +44,6 @@ Failing tests
 Timing and layout
 -----------------
 
-- The small build misses 480 MHz at the slow corner in synthesis
-  (``make synth-small``: WNS -42.6 ps, TNS -1,383.6 ps, 75 failing
-  endpoints), all from ``rst`` through the reset term of the ready of the
-  capture unit's group FIFO into its storage. The same RTL met the clock
-  with 67.1 ps to spare in an earlier run, and other runs missed on this
-  path by up to 153.1 ps. The large build meets the clock (``make
-  synth``), with 43.2 ps to spare on the sequencer's path from an operand
-  register into the port A hold. Two changes tried on that path and on the
-  reference edge age of ``skd_pm`` gave worse runs and were taken out
-  (``doc/timing.rst``).
 - Figures of both builds move by tens of picoseconds, at times more than
   100 ps, between closely related RTL forms, because synthesis sizes adders
   and buffers to its own layout estimate.

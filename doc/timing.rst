@@ -42,27 +42,27 @@ the same report before the closure work on area and timing beside them.
 =================================  =============  ============  ============
 Figure                             large, before  large         small
 =================================  =============  ============  ============
-Cells                              370,172        259,934       204,648
-Registers                          89,883         66,173        54,464
-Cell area                          89,449 um^2    74,170 um^2   45,208 um^2
-Setup WNS, report                  -95.8 ps       0.0 ps        -42.6 ps
-Setup TNS, report                  -1,891.6 ps    0.0 ps        -1,383.6 ps
-Failing endpoints, report          53             0             75
-Worst slack, report                -95.8 ps       +43.2 ps      -42.6 ps
-Worst path into reorder buffer     (not taken)    +296.3 ps     +375.4 ps
-Worst path out of reorder buffer   (not taken)    +426.6 ps     +503.4 ps
-Setup slack, layout estimate       +47 ps         +69 ps        +38 ps
+Cells                              370,172        258,870       203,231
+Registers                          89,883         65,694        53,723
+Cell area                          89,449 um^2    75,069 um^2   45,842 um^2
+Setup WNS, report                  -95.8 ps       0.0 ps        0.0 ps
+Setup TNS, report                  -1,891.6 ps    0.0 ps        0.0 ps
+Failing endpoints, report          53             0             0
+Worst slack, report                -95.8 ps       +43.3 ps      +46.3 ps
+Worst path into reorder buffer     (not taken)    +331.7 ps     +522.5 ps
+Worst path out of reorder buffer   (not taken)    +331.7 ps     +443.5 ps
+Setup slack, layout estimate       +47 ps         +94 ps        +73 ps
 =================================  =============  ============  ============
 
 The large build is measured by ``make synth SYNTH_FOCUS='u_tsc.u_buffer.*'``
-and the small one by ``make synth-small SYNTH_FOCUS='u_tsc.u_buffer.*'``.
-The focus setting adds the worst path into and out of the cells of the
-reorder buffer (``skd_tsc_buffer``), which includes the paths from the
-placement registers and the ports. In both builds the worst path into the
-buffer runs from ``rst`` into the level of the free-slot list. The worst
-path out of it runs from the row register of the payload RAM into the
-output route in the large build, and from the level of the reorder cells
-into a cell word in the small build.
+and the small one by ``make synth-small SYNTH_FOCUS='u_tsc.u_buffer.*'``,
+both on the tree of this release. The focus setting adds the worst path
+into and out of the cells of the reorder buffer (``skd_tsc_buffer``), which
+includes the paths from the placement registers and the ports. In the large
+build both run from the level of the reorder cells into a cell word. In the
+small build the worst path into the buffer runs from the input stage's
+valid bit into the registered thermometer, and the worst path out of it
+from the read register of the payload RAM into the output route.
 
 The registers of the large build were cut mainly in two places, counted by
 instance in the netlist:
@@ -70,54 +70,51 @@ instance in the netlist:
 =====================================  ========  =======
 Part (``make synth``, large)           before    now
 =====================================  ========  =======
-``skd_tsc`` reorder buffer             24,846    6,413
-``skd_tsc`` capture                    4,645     5,066
+``skd_tsc`` reorder buffer             24,846    6,322
+``skd_tsc`` capture                    4,645     4,647
 ``skd_tod`` pulse outputs, all eight   10,781    4,853
-``skd_tsc`` whole unit                 32,868    14,860
-``skd_tod`` whole unit                 17,721    11,922
+``skd_tsc`` whole unit                 32,868    14,350
+``skd_tod`` whole unit                 17,721    11,925
 =====================================  ========  =======
 
 The reorder cells keep only the sort key, the gate flags and a slot number,
-and the records wait in a payload RAM (three ``fakeregfile_128x64``
-macros). The ``now`` column is from the run above, and the insert
-decided a cycle ahead adds 224 of their registers: the registered
-thermometer (one bit a cell), the input stage, and the delayed watermark
-and gate. The pulse outputs keep the seconds of their targets modulo 2^16.
-The capture unit grew because its group FIFO is now built from two FIFOs of
-the shared block.
+and the records wait in a payload RAM of six ``fakeregfile_64x64`` macros.
+The ``now`` column is counted in the netlist of the run above. The insert
+decided a cycle ahead adds the registered thermometer (one bit a cell), the
+input stage, and the delayed watermark and gate. The pulse outputs keep the
+seconds of their targets modulo 2^16. The capture unit's group FIFO is one
+FIFO of the shared block.
 
 Known misses
 ------------
 
-The large build meets the clock in the run above. Its worst path, with
-43.2 ps to spare, runs from an operand register of the sequencer's adder
-into the hold of register file port A. The paths of the grid's interval
-decode, which missed by up to 22.6 ps in the run before, are no longer
-among the 30 worst, the last of which has 76.5 ps to spare.
+Both builds meet the clock in the runs above. The worst path of the large
+build, with 43.3 ps to spare, runs from the acquisition window's end in the
+reference unit's registers into the end of the current window, and that of
+the small build, with 46.3 ps, into the residual adder of the reference
+decision. The figures move by tens of picoseconds between closely related
+netlists, because synthesis sizes fan-out to its own estimate of the
+layout.
 
-The small build (``make synth-small`` on the same tree) misses by 42.6 ps
-at 75 endpoints, all of them from ``rst`` into the storage of the tail FIFO
-of the capture unit's group FIFO. That path runs through the reset term of
-the FIFO's ready, which gates its write. The RTL of ``skd_tsc`` and of the
-shared FIFO is the same as in the run in which the small build met the
-clock with 67.1 ps to spare. Two small-build runs with the trial changes
-below missed on the same path by 109.9 ps and 153.1 ps, and a third missed
-by 27.9 ps in ``skd_pm_bedge`` instead. The figure follows how synthesis
-buffers the reset net, and we expect the fix in the reset gating of the
-FIFO's ready.
+Two misses of the run before were fixed in the RTL. The grid's interval
+decode (up to -22.6 ps) is now a parallel compare with every valid
+interval. The small build's paths from ``rst`` into the storage of the
+capture unit's group FIFO (-42.6 ps at 75 endpoints) ran through the reset
+term of the FIFO's ready, which also gated the write of every word. The
+shared FIFO now writes a word on valid and not full alone, so ``rst`` no
+longer reaches the write enables.
 
-Two further changes were tried in ``make synth`` and taken out again.
-Adding the sequencer's high word in E1 for both carries cleared the port A
-hold path but left a miss of 29.3 ps on the carry flag into the low add of
-E1. With the low half also taken by select, and the reference edge age of
-``skd_pm_bedge`` subtracted in 16-bit halves, the run missed by 88.3 ps at
-49 endpoints, in that age, in the branch compare from the E1 operand into
-the run counter (-76.0 ps) and in E1.
+Two further changes were tried on the sequencer's path from an operand
+register into the hold of register file port A (-5.0 ps in one run) and
+taken out again. Adding the sequencer's high word in E1 for both carries
+cleared that path but left a miss of 29.3 ps on the carry flag into the
+low add of E1. With the low half also taken by select, and the reference
+edge age of ``skd_pm_bedge`` subtracted in 16-bit halves, the run missed by
+88.3 ps at 49 endpoints. The path meets the clock in the runs above
+without either change.
 
 The reorder insert path, compared a cycle ahead and registered, no longer
-limits the clock. The layout of ``skd_tsc`` (``make pnr``) met setup at the
-slow corner with 191.9 ps to spare before that change and has not been run
-again.
+limits the clock.
 
 The paths that failed before this work were fixed in the RTL as listed
 below.
