@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in
 it and who worked concrete cases through it. A second review of the plan
 added the cases S1 to S6, and the move of the reorder payload into a RAM was
-reviewed the same way (P1 to P3), as was the reorder insert decided a cycle
-ahead (T1). Each row gives the failing case, its
+reviewed the same way (P1 to P3), as were the reorder insert decided a cycle
+ahead, the change of the reference interval and the whole-block layout (T1
+to T5). Each row gives the failing case, its
 severity, the fix that the design carries, and the test or run that covers
 it.
 
@@ -353,4 +354,32 @@ the cases below.
        multiplies it by the interval in force. The servo unit flags a tick
        that changed the interval, and the program restarts the fit block
        there.
-     - ``unit-srv`` test_interval_change_holdover
+     - ``unit-srv`` test_interval_change_holdover; ``top-stat_servo``
+       (1 s to 100 ms, 500 epochs of holdover); ``top-loop`` with
+       ``VARIANTS=long`` test_holdover_across_change
+
+Whole-block layout
+------------------
+
+The block is also laid out whole, from the same settings and constraints
+as the units. The same review found the case below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T5
+     - A flat layout has no unit to prove. Flat synthesis and layout remove
+       unit ports, propagate constants across units and share flops, and
+       the resizer buffers nets that belong to no unit, so the per-unit
+       proofs do not apply to it.
+     - medium
+     - One equivalence job proves the whole routed netlist against the
+       whole RTL, in the same target as the layout.
+     - ``make pnr-top-small``, ``make pnr-top-large`` (neither proof has
+       finished yet, see the known issues)
