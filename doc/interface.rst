@@ -121,6 +121,25 @@ base        unit       content
 0x2800      srv        servo configuration, DAC and holdover
 =========== ========== =========================================
 
+Change of the reference interval
+--------------------------------
+
+The host can change the reference interval at run time. The new interval
+takes effect at the first tick on a whole second (time-of-day notes), and
+the block then behaves as follows:
+
+- The time of day never goes backward and is not stepped by the change.
+- The Allan estimator restarts every level, and until MIN_PAIRS pairs are in
+  at the new interval the ensemble weighs its members on DEFAULT_AVAR.
+- The ensemble keeps its members, their drop counts, its phase and its
+  frequencies. The frequencies are fractions, so none is rescaled, and the
+  ensemble time does not step. The program closes the epoch that ends at
+  the changing tick with the old interval and starts the next with the new
+  one (ensemble notes, "Interval change").
+- The servo stays in its mode and keeps its integrator, DAC code and aging
+  slope, which is held per microsecond. Its aging fit restarts at the
+  changing tick (servo notes, "Change of the interval").
+
 Unit behaviour
 --------------
 
