@@ -41,3 +41,13 @@ async def test_interval_1ms_b_offset(dut):
                                     round_trip=False)
     dut._log.info(f"epochs {summary(run)}")
     assert not run.failures, "\n".join(run.failures[:30])
+
+
+@cocotb.test()
+async def test_interval_1ms_round_trip_loop_slow_b(dut):
+    # The closed loop round trip with B 3e-7 off A, as the slow-B case of
+    # make top-interval, so that B keeps its weight while its frequency is
+    # learned and is in the ensemble at both changes.
+    run = await interval_round_trip(dut, 89, 1000, 3, loop=True, b_offset=3e-7)
+    dut._log.info(f"epochs {summary(run)}")
+    assert not run.failures, "\n".join(run.failures[:30])
