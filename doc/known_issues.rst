@@ -121,16 +121,11 @@ Verification
   small for the order of the feed-forward at a change to move the ensemble
   time by 1 ps (about 0.24 ps at 10 us to 1 ms), so that order is checked
   by ``make unit-ens`` only.
-- After the interval change of the ensemble these ran: ``make
-  top-interval`` on both builds (the slow-B loop case alone), ``make
-  long-interval`` with ``test_interval_1ms_b_offset`` and
-  ``test_interval_1ms_round_trip_loop`` alone, ``make top-ens_reset`` with
-  ``test_reset_values_quiet_pair`` on both builds and
-  ``test_reset_values_b_step`` on the small build, and ``make
-  top-stat_ensemble`` with ``test_cap_b_step`` alone. The locked and pinned
-  1 ms cases of ``long-interval``, ``test_reset_values_noise``, the large
-  build's ``test_reset_values_b_step``, ``test_ensemble_time`` of
-  ``top-stat_ensemble`` and ``top-loop`` were not run after the change.
+- The locked and pinned 1 ms cases of ``make long-interval`` and its
+  first closed-loop round trip were run on the design with the interval
+  change, but not after the last merge. The 1 ms round trip with a slow B
+  (``test_interval_1ms_round_trip_loop_slow_b``) is new and had not
+  finished when this list was written.
 - The loop model counts a slew as seen from the slew left at the tick (16
   bound cycles or more), not cycle by cycle, so a slew that ends within a
   cycle of that boundary may be counted differently by the model and the
