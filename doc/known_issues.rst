@@ -121,9 +121,10 @@ Verification
   small for the order of the feed-forward at a change to move the ensemble
   time by 1 ps (about 0.24 ps at 10 us to 1 ms), so that order is checked
   by ``make unit-ens`` only.
-- The locked and pinned 1 ms cases of ``make long-interval`` and its
-  first closed-loop round trip were run on the design with the interval
-  change, but not after the last merge. The 1 ms round trip with a slow B
+- Of ``make long-interval``, ``test_interval_1ms_b_offset`` and
+  ``test_interval_1ms_round_trip_loop`` ran on the design with the
+  interval change, before the last merges. The locked and servo 1 ms cases
+  did not run after the change. The 1 ms round trip with a slow B
   (``test_interval_1ms_round_trip_loop_slow_b``) is new and had not
   finished when this list was written.
 - The loop model counts a slew as seen from the slew left at the tick (16
