@@ -39,7 +39,9 @@ Failing tests
   epoch and stays within 0.0015 ps of the model's ensemble time, and B
   holds no weight at either change. The one-way change to 1 ms with B 1e-7
   off A (``test_interval_1ms_b_offset``) keeps B in the ensemble and
-  passes. A round trip to 1 ms with a slow B has not been written or run.
+  passes, and so does the round trip with B 3e-7 off A
+  (``test_interval_1ms_round_trip_loop_slow_b``, ensemble time within
+  0.0000008 ps of the model).
 
 Timing and layout
 -----------------
@@ -125,8 +127,8 @@ Verification
   ``test_interval_1ms_round_trip_loop`` ran on the design with the
   interval change, before the last merges. The locked and servo 1 ms cases
   did not run after the change. The 1 ms round trip with a slow B
-  (``test_interval_1ms_round_trip_loop_slow_b``) is new and had not
-  finished when this list was written.
+  (``test_interval_1ms_round_trip_loop_slow_b``) ran on the merged tree and
+  passes.
 - The loop model counts a slew as seen from the slew left at the tick (16
   bound cycles or more), not cycle by cycle, so a slew that ends within a
   cycle of that boundary may be counted differently by the model and the
