@@ -53,23 +53,25 @@ Timing and layout
   default wall budget of 1800 s on a loaded machine (5,344 compare points
   undecided in one run, at a load of three to four times the cores). A
   second run with a budget of 2100 s proved it in 1063 s.
-- ``make pnr-top-small``: the flat proof of the whole small build against
-  the whole RTL was stopped undecided after 1200 s of its 1800 s budget,
-  for the time of the run. The whole small build is therefore not proved,
-  though it routes clean and meets setup and hold at both corners.
-- ``make pnr-top-large`` did not finish in the time of the run. It
-  ran on one core of a loaded machine and was stopped in global routing,
-  after synthesis (259,958 cells, 28 macros), placement and the clock tree
-  (setup WNS +6.9 ps at WC after the clock tree's repair). Its sign-off,
-  router violations and proof are not taken, and the large build is signed
-  off only unit by unit.
+- ``make pnr-top-small`` and ``make pnr-top-large``: both whole builds
+  route clean and meet setup and hold at WC and BC, but neither flat proof
+  against the whole RTL has finished. The small build's proof ran out its
+  wall budget without an answer twice (1200 s, then 3600 s in ``make
+  pnr-eq-top-small PNR_EQ_WALL=3600``, both beside other runs). The large
+  build's proof was started after its layout and had not finished when
+  this list was written. After these two attempts the whole builds stand
+  unproved, and the per-unit proofs of ``make pnr`` are the proofs of
+  record. A proof on an idle machine with a longer budget, or with hard
+  unit boundaries kept through synthesis and layout, is the next step.
 - The whole small build was laid out from the RTL before the reorder
   buffer's insert-cycle change (one more payload slot and registered
-  watermark and gate in ``skd_tsc``). Every unit of ``make pnr`` and the
-  large build's run took the RTL with that change.
+  watermark and gate in ``skd_tsc``). The units of ``make pnr`` took the
+  RTL with that change but before the single group FIFO, the reset gating
+  of the outputs and the interval change of the ensemble and the servo.
+  Only the whole large build was laid out from the RTL of this release.
 - In ``make pnr`` a path between two units is timed at each end against
-  the port budget (30% of the period), never as a whole. The whole small
-  build times these paths and meets them.
+  the port budget (30% of the period), never as a whole. The whole builds
+  time these paths and meet them.
 - The macros have one Liberty view, so paths through them are timed at BC
   with slow-corner macro delays.
 - The equivalence proofs of ``make pnr`` start from one cycle of reset and

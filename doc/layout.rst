@@ -136,17 +136,22 @@ Whole builds (``make pnr-top-small``, ``make pnr-top-large``):
 build      cells   area um2  util %  setup WC WNS  setup WC TNS  hold WC WNS  hold WC TNS  setup BC WNS  setup BC TNS  hold BC WNS  hold BC TNS  unrouted  DRC  equivalence  wall s
 =========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 small      220444  47945     41.4    238.9         0.0           26.0         0.0          491.9         0.0           10.4         0.0          0         0    stopped      4916
-large      -       -         -       -             -             -            -            -             -             -            -            -         -    -            -
+large      281064  77685     41.2    203.1         0.0           26.9         0.0          468.7         0.0           14.3         0.0          0         0    not run      4328
 =========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 
-The whole small build routes clean and meets setup and hold at both
-corners. Its flat proof against the whole RTL was stopped undecided after 1200 s
-of its 1800 s budget, for the time of the run, so the small build is not
-proved whole. Its wall time leaves the proof out. The large
-build's run, on one core, was stopped in global routing because it could
-not finish in the time of the run. After the clock tree and its timing
-repair it had 41% utilization and a setup WNS of +6.9 ps at WC, with no
-setup violation.
+Both whole builds route clean and meet setup and hold at both corners.
+The small build was laid out from the RTL before the reorder insert was
+decided a cycle ahead, and the large build from the RTL of this release
+(second run of ``make pnr-top-large``, on four cores beside a CI run, wall
+time of synthesis and layout without the GDS merge). The first large run,
+on one core of a loaded machine, was stopped in global routing.
+
+Neither flat proof has finished. The small build's proof against the whole
+RTL ran out its wall budget without an answer twice, after 1200 s and
+after 3600 s (``make pnr-eq-top-small PNR_EQ_WALL=3600``, at a low
+priority beside a CI run). The large build's proof had not finished when
+these figures were written. The whole builds are therefore not proved,
+and the proofs of record are those of the units.
 
 Synthesis of the whole builds in the same targets, at the slow corner and
 the period of the constraints:
@@ -155,11 +160,11 @@ the period of the constraints:
 build        cells    registers  macros  WNS ps    TNS ps    failing ends
 ===========  =======  =========  ======  ========  ========  =============
 small        204,777  54,287     19      0.0       0.0       0
-large        259,958  66,196     28      -3.7      -3.7      1
+large        258,870  65,694     28      0.0       0.0       0
 ===========  =======  =========  ======  ========  ========  =============
 
-The large build's one failing endpoint runs from the register write data of
-``skd_tod`` into the period register of one pulse output.
+The small build's row is from the run before the reorder insert change,
+and the large build's from the second run above.
 
 Gate level
 ----------
