@@ -58,8 +58,9 @@ Timing and layout
   against the whole RTL has finished. The small build's proof ran out its
   wall budget without an answer twice (1200 s, then 3600 s in ``make
   pnr-eq-top-small PNR_EQ_WALL=3600``, both beside other runs). The large
-  build's proof was started after its layout and had not finished when
-  this list was written. After these two attempts the whole builds stand
+  build's run was stopped in its GDS merge, after the sign-off report and
+  before its proof, because the proof could not finish in the time of the
+  run. After these two attempts the whole builds stand
   unproved, and the per-unit proofs of ``make pnr`` are the proofs of
   record. A proof on an idle machine with a longer budget, or with hard
   unit boundaries kept through synthesis and layout, is the next step.

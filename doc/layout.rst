@@ -149,8 +149,9 @@ on one core of a loaded machine, was stopped in global routing.
 Neither flat proof has finished. The small build's proof against the whole
 RTL ran out its wall budget without an answer twice, after 1200 s and
 after 3600 s (``make pnr-eq-top-small PNR_EQ_WALL=3600``, at a low
-priority beside a CI run). The large build's proof had not finished when
-these figures were written. The whole builds are therefore not proved,
+priority beside a CI run). The large build's run was stopped in its GDS merge, after the sign-off
+report and before its proof, because the proof could not finish in the
+time of the run. The whole builds are therefore not proved,
 and the proofs of record are those of the units.
 
 Synthesis of the whole builds in the same targets, at the slow corner and
