@@ -134,18 +134,23 @@ async def test_steady_state(dut):
         f"rms time error {design_rms:.4f} ns, model {model_rms:.4f} ns"
 
 
+def check_holdover_error(dut, plant, model, case):
+    """The time error at the end of holdover within 1.2 times the model's."""
+    design_error = abs(plant.x[-1])
+    model_error = abs(model.x[-1])
+    dut._log.info(f"time error after 500 holdover epochs{case}: design "
+                  f"{plant.x[-1]:.3f} ns, model {model.x[-1]:.3f} ns")
+    assert design_error <= 1.2 * model_error, \
+        f"holdover error {design_error:.3f} ns, model {model_error:.3f} ns"
+
+
 @cocotb.test()
 async def test_holdover(dut):
     # 400 tracking epochs with 4e-14 aging per epoch, so the fit of 64
     # epochs has a slope, then 500 epochs of holdover. The time error at
     # the end must be within 1.2 times the model's.
     plant, model, _ = await scenario(dut, "holdover", 400, 500, 12)
-    design_error = abs(plant.x[-1])
-    model_error = abs(model.x[-1])
-    dut._log.info(f"time error after 500 holdover epochs: design {plant.x[-1]:.3f} ns, "
-                  f"model {model.x[-1]:.3f} ns")
-    assert design_error <= 1.2 * model_error, \
-        f"holdover error {design_error:.3f} ns, model {model_error:.3f} ns"
+    check_holdover_error(dut, plant, model, "")
 
 
 @cocotb.test()
@@ -168,12 +173,7 @@ async def test_holdover_across_change(dut):
     # epochs of holdover. The time error at the end must be within 1.2
     # times the model's.
     plant, model, _ = await scenario(dut, "change", 460, 500, 15, change_intervals())
-    design_error = abs(plant.x[-1])
-    model_error = abs(model.x[-1])
-    dut._log.info(f"time error after 500 holdover epochs across a change: design "
-                  f"{plant.x[-1]:.3f} ns, model {model.x[-1]:.3f} ns")
-    assert design_error <= 1.2 * model_error, \
-        f"holdover error {design_error:.3f} ns, model {model_error:.3f} ns"
+    check_holdover_error(dut, plant, model, " across a change")
 
 
 @cocotb.test()
