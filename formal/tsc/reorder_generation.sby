@@ -12,11 +12,12 @@ cover: depth 12
 smtbmc bitwuzla
 
 [script]
-prove: read_slang --top skd_tsc_reorder_generation_formal skd_tsc_reorder.v skd_tsc_reorder_generation_formal.sv
-cover: read_slang -DCOVER --top skd_tsc_reorder_generation_formal skd_tsc_reorder.v skd_tsc_reorder_generation_formal.sv
+prove: read_slang --top skd_tsc_reorder_generation_formal skd_tsc_reorder.v skd_tsc_reorder_env_formal.sv skd_tsc_reorder_generation_formal.sv
+cover: read_slang -DCOVER --top skd_tsc_reorder_generation_formal skd_tsc_reorder.v skd_tsc_reorder_env_formal.sv skd_tsc_reorder_generation_formal.sv
 prep -top skd_tsc_reorder_generation_formal
 setundef -anyseq
 
 [files]
 ../../rtl/tsc/skd_tsc_reorder.v
+skd_tsc_reorder_env_formal.sv
 skd_tsc_reorder_generation_formal.sv

@@ -26,15 +26,43 @@ module skd_tsc_reorder_formal (
   localparam ORDER_W = GEN_W + KEY_W;
   localparam CELL_W = ORDER_W + 1 + 3;
 
-  // Reset in the first cycle only; reset in traffic is left to simulation.
-  logic first = 1'b1;
-  logic rst;
-  logic second;  // the cycle after reset, with the environment registers unknown
-  always_ff @(posedge clk) begin
-    first  <= 1'b0;
-    second <= first;
-  end
-  assign rst = first;
+  // Reset is taken in the first cycle only, and reset in traffic is left to
+  // simulation. The arrival contract below applies to the record one cycle
+  // after the inputs carried it.
+  logic       first;
+  logic       second;
+  logic       rst;
+  logic       arrive_valid;
+  logic [5:0] arrive_key;
+  logic       arrive_watch;
+  logic       arrive_gate;
+  logic [5:0] watermark_before;
+  logic [5:0] gate_end_before;
+  logic       gate_before;
+
+  skd_tsc_reorder_env_formal #(
+      .KEY_W(KEY_W)
+  ) u_env (
+      .clk             (clk),
+      .rst_in          (1'b0),
+      .s_valid         (s_valid),
+      .s_key           (s_key),
+      .s_payload       (s_watch),
+      .s_gate          (s_gate),
+      .watermark       (watermark),
+      .gate_active     (gate_active),
+      .gate_end_key    (gate_end_key),
+      .first           (first),
+      .second          (second),
+      .rst             (rst),
+      .arrive_valid    (arrive_valid),
+      .arrive_key      (arrive_key),
+      .arrive_payload  (arrive_watch),
+      .arrive_gate     (arrive_gate),
+      .watermark_before(watermark_before),
+      .gate_end_before (gate_end_before),
+      .gate_before     (gate_before)
+  );
 
   logic       m_valid;
   logic [7:0] m_key;
@@ -74,33 +102,10 @@ module skd_tsc_reorder_formal (
       .stray         (stray)
   );
 
-  // ARRIVAL AT THE CELLS
-  // A record is inserted a cycle after it is presented, against the watermark
-  // and gate of the insert cycle, so the arrival contract below applies to
-  // the record one cycle after the inputs carried it.
-  logic       arrive_valid;
-  logic [5:0] arrive_key;
-  logic       arrive_watch;
-  logic       arrive_gate;
-  always_ff @(posedge clk) begin
-    arrive_valid <= s_valid && !rst;
-    arrive_key   <= s_key;
-    arrive_watch <= s_watch;
-    arrive_gate  <= s_gate;
-  end
-
   // ENVIRONMENT
-  logic [5:0] watermark_before;
-  logic [5:0] gate_end_before;
-  logic       gate_before;
   logic [5:0] lead;
   logic [5:0] step;
   logic [5:0] gate_lead;
-  always_ff @(posedge clk) begin
-    watermark_before <= watermark;
-    gate_end_before  <= gate_end_key;
-    gate_before      <= gate_active;
-  end
   assign gate_lead = gate_end_key - arrive_key;
   // Arrivals are placed against the watermark of the cycle before.
   assign lead = arrive_key - watermark_before;

@@ -20,15 +20,43 @@ module skd_tsc_reorder_generation_formal (
   localparam ORDER_W = GEN_W + KEY_W;
   localparam CELL_W = ORDER_W + 1 + 3;
 
-  // Reset in the first cycle only; reset in traffic is left to simulation.
-  logic first = 1'b1;
-  logic rst;
-  logic second;  // the cycle after reset, with the environment registers unknown
-  always_ff @(posedge clk) begin
-    first  <= 1'b0;
-    second <= first;
-  end
-  assign rst = first;
+  // Reset is taken in the first cycle only, and reset in traffic is left to
+  // simulation. The arrival contract below applies to the record one cycle
+  // after the inputs carried it.
+  logic               first;
+  logic               second;
+  logic               rst;
+  logic               arrive_valid;
+  logic [ORDER_W-1:0] arrive_key;
+  logic               arrive_watch;
+  logic               arrive_gate;
+  logic [ORDER_W-1:0] watermark_before;
+  logic [ORDER_W-1:0] gate_end_before;
+  logic               gate_before;
+
+  skd_tsc_reorder_env_formal #(
+      .KEY_W(ORDER_W)
+  ) u_env (
+      .clk             (clk),
+      .rst_in          (1'b0),
+      .s_valid         (s_valid),
+      .s_key           (s_key),
+      .s_payload       (s_watch),
+      .s_gate          (s_gate),
+      .watermark       (watermark),
+      .gate_active     (gate_active),
+      .gate_end_key    (gate_end_key),
+      .first           (first),
+      .second          (second),
+      .rst             (rst),
+      .arrive_valid    (arrive_valid),
+      .arrive_key      (arrive_key),
+      .arrive_payload  (arrive_watch),
+      .arrive_gate     (arrive_gate),
+      .watermark_before(watermark_before),
+      .gate_end_before (gate_end_before),
+      .gate_before     (gate_before)
+  );
 
   logic               m_valid;
   logic [ORDER_W-1:0] m_key;
@@ -92,35 +120,17 @@ module skd_tsc_reorder_generation_formal (
     return ahead == 2'd1;
   endfunction
 
-  // ARRIVAL AT THE CELLS
-  // A record is inserted a cycle after it is presented, against the watermark
-  // and gate of the insert cycle, so the arrival contract below applies to
-  // the record one cycle after the inputs carried it.
-  logic               arrive_valid;
-  logic [ORDER_W-1:0] arrive_key;
-  logic               arrive_watch;
-  logic               arrive_gate;
-  always_ff @(posedge clk) begin
-    arrive_valid <= s_valid && !rst;
-    arrive_key   <= s_key;
-    arrive_watch <= s_watch;
-    arrive_gate  <= s_gate;
-  end
-
   // ENVIRONMENT
   // Records of the next generation can arrive while the watermark is still
   // in the older one. They lie within LEAD of a base key, chosen freely for
   // each generation, and the watermark enters the new generation at or
   // before that base.
-  logic [ORDER_W-1:0] watermark_before;
-  logic [ORDER_W-1:0] gate_end_before;
-  logic               gate_before;
-  logic [  KEY_W-1:0] base;
-  logic [  KEY_W-1:0] old_mark;  // last watermark key of the older generation
-  logic [  GEN_W-1:0] mark_gen;
-  logic [  GEN_W-1:0] arrival_gen;
-  logic [  GEN_W-1:0] watermark_gen_step;
-  logic               generation_changes;
+  logic [KEY_W-1:0] base;
+  logic [KEY_W-1:0] old_mark;  // last watermark key of the older generation
+  logic [GEN_W-1:0] mark_gen;
+  logic [GEN_W-1:0] arrival_gen;
+  logic [GEN_W-1:0] watermark_gen_step;
+  logic             generation_changes;
 
   assign mark_gen = gen_of(watermark_before);
   assign arrival_gen = gen_of(arrive_key) - mark_gen;
@@ -128,9 +138,6 @@ module skd_tsc_reorder_generation_formal (
   assign generation_changes = !first && watermark_gen_step == 2'd1;
 
   always_ff @(posedge clk) begin
-    watermark_before <= watermark;
-    gate_end_before  <= gate_end_key;
-    gate_before      <= gate_active;
     if (first || generation_changes) begin
       base     <= base_choice;
       old_mark <= key_of(watermark_before);
