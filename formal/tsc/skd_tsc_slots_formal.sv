@@ -21,33 +21,11 @@ module skd_tsc_slots_formal (
   localparam SLOT_VALUES = 1 << SLOT_W;
   localparam CELL_W = ORDER_W + SLOT_W + 3;
 
-  // Reset is taken in the first cycle and at any later one. The arrival
-  // stage of the shared environment is not used here.
+  // Reset in the first cycle and at any later one.
+  logic first = 1'b1;
   logic rst;
-
-  skd_tsc_reorder_env_formal #(
-      .KEY_W(KEY_W)
-  ) u_env (
-      .clk             (clk),
-      .rst_in          (rst_in),
-      .s_valid         (s_valid),
-      .s_key           (s_key),
-      .s_payload       (s_payload),
-      .s_gate          (s_gate),
-      .watermark       (watermark),
-      .gate_active     (gate_active),
-      .gate_end_key    (gate_end_key),
-      .first           (),
-      .second          (),
-      .rst             (rst),
-      .arrive_valid    (),
-      .arrive_key      (),
-      .arrive_payload  (),
-      .arrive_gate     (),
-      .watermark_before(),
-      .gate_end_before (),
-      .gate_before     ()
-  );
+  always_ff @(posedge clk) first <= 1'b0;
+  assign rst = first || rst_in;
 
   logic               m_valid;
   logic [ORDER_W-1:0] m_key;

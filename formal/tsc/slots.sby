@@ -6,7 +6,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang --top skd_tsc_slots_formal skd_fifo.v skd_ram_1r1w.v skd_tsc_reorder.v skd_tsc_slots.v skd_tsc_buffer.v skd_tsc_reorder_env_formal.sv skd_tsc_slots_formal.sv
+read_slang --top skd_tsc_slots_formal skd_fifo.v skd_ram_1r1w.v skd_tsc_reorder.v skd_tsc_slots.v skd_tsc_buffer.v skd_tsc_slots_formal.sv
 prep -top skd_tsc_slots_formal
 setundef -anyseq
 
@@ -17,5 +17,4 @@ setundef -anyseq
 ../../rtl/tsc/skd_tsc_reorder.v
 ../../rtl/tsc/skd_tsc_slots.v
 ../../rtl/tsc/skd_tsc_buffer.v
-skd_tsc_reorder_env_formal.sv
 skd_tsc_slots_formal.sv
