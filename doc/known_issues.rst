@@ -1,75 +1,83 @@
 Known issues
 ============
 
-Each line names a failing or missing check, a missed target or a limitation,
-with its reason. Tests listed here as known failures run in every
-``make test`` and are reported, but do not fail it.
+Each entry names a failing or missing check, a missed target or a
+limitation, with its reason and what a user of the block does about it. The
+first three sections are limits of the verification and of the layout runs,
+and none of them changes what the block does. The limitations that a user
+of the block meets are in the last section. A test, formal task or mutant
+named here still runs and is reported, but its failure does not fail its
+make target.
 
 Failing tests
 -------------
+
+In every case below the design agrees with the float64 model, and the test
+misses a target of its own. None shows a fault of the design.
 
 - ``top-stat_allan`` ``test_theory_random_walk_fm``: at the suite's fixed
   seed, in both builds, the level-1 B-GNSS estimate lies 1.9% above its 95%
   confidence interval (3.518e-15 against [2.339e-15, 3.452e-15], edf
   203.9). The variance and the edf are taken exactly from the test's
-  discrete generator and the rounding to fine units. The float64 model
-  gives the same estimate, so this is a chance miss of a target that asks
-  every estimate to lie in its own 95% interval. In the long runs the same
-  case misses at levels 4 and 5 B-GNSS instead (level 5 5.632e-14 against
-  [2.984e-14, 5.350e-14], edf 91.1).
+  discrete generator and the rounding to fine units, and the model gives
+  the same estimate. The target asks every estimate to lie in its own 95%
+  interval, so some estimates will miss it by chance. In the long runs the
+  same case misses at levels 4 and 5 B-GNSS instead (level 5 5.632e-14
+  against [2.984e-14, 5.350e-14], edf 91.1).
 - ``top-stat_allan`` ``test_theory_white_fm`` in the long and long-large
   runs (outside CI): the level-0 A-GNSS and A-B and the level-4 B-GNSS
   estimates lie just outside their 95% intervals (level 0 A-GNSS 1.1530e-14
   against [1.1761e-14, 1.3261e-14], edf 2132.2), with every result within
-  1.13e-7 of the float64 model. These are chance misses of the
-  per-estimate target.
+  1.13e-7 of the model. These are chance misses of the same target.
 - ``top-interval`` ``test_interval_20us_round_trip_loop`` on the large
-  build: B starts 3e-6 off A with its frequency at zero, and in the sixth
-  epoch, the first on measured variances (MIN_PAIRS 2), the model drops B.
-  The ensemble notes intend this for a member that starts far from its
-  frequency. The design drops B in the same epoch and agrees with the
+  build: B starts 3e-6 off A with its frequency estimate at zero. In the
+  sixth epoch, the first on measured variances (MIN_PAIRS 2), the model
+  drops B, as the ensemble notes intend for a member that starts far from
+  its frequency. The design drops B in the same epoch and agrees with the
   model in every compared value (ensemble time within 0.0006 ps). B then
-  holds no weight at either change, so the case fails its own check that B
-  is in the ensemble across the changes. It
-  passes on the small build. ``test_interval_20us_round_trip_loop_slow_b``
-  runs the same loop with B 3e-7 off A.
-- ``long-interval`` ``test_interval_1ms_round_trip_loop`` (outside CI) fails
-  in the same way on the small build: the model drops B in the seventh
-  epoch, the first on measured variances, the design drops it in the same
-  epoch and stays within 0.0015 ps of the model's ensemble time, and B
-  holds no weight at either change. The one-way change to 1 ms with B 1e-7
-  off A (``test_interval_1ms_b_offset``) keeps B in the ensemble and
-  passes, and so does the round trip with B 3e-7 off A
+  holds no weight at either interval change, so the case fails its own
+  precondition that B is in the ensemble across the changes. The case
+  passes on the small build, and
+  ``test_interval_20us_round_trip_loop_slow_b`` runs the same loop with B
+  3e-7 off A.
+- ``long-interval`` ``test_interval_1ms_round_trip_loop`` (outside CI)
+  fails in the same way on the small build. The model and the design drop
+  B in the seventh epoch, the first on measured variances, the ensemble
+  time stays within 0.0015 ps of the model, and B holds no weight at either
+  change. The one-way change to 1 ms with B 1e-7 off A
+  (``test_interval_1ms_b_offset``) keeps B in the ensemble and passes, and
+  so does the round trip with B 3e-7 off A
   (``test_interval_1ms_round_trip_loop_slow_b``, ensemble time within
   0.0000008 ps of the model).
 
-Timing and layout
+Layout and timing
 -----------------
 
-- Figures of both builds move by tens of picoseconds, at times more than
-  100 ps, between closely related RTL forms, because synthesis sizes adders
-  and buffers to its own layout estimate.
-- ``make pnr``: the proof of ``skd_alu`` can end without an answer at the
-  default wall budget of 1800 s on a loaded machine (5,344 compare points
-  undecided in one run, at a load of three to four times the cores). A
-  second run with a budget of 2100 s proved it in 1063 s.
-- ``make pnr-top-small`` and ``make pnr-top-large``: both whole builds
-  route clean and meet setup and hold at WC and BC, but neither flat proof
-  against the whole RTL has finished. The small build's proof ran out its
+These are limits of the layout flow and of its runs. The netlists that
+were proved are those of the units.
+
+- The whole builds route clean and meet setup and hold at WC and BC
+  (``make pnr-top-small``, ``make pnr-top-large``), but neither has been
+  proved equal to the whole RTL. The small build's flat proof ran out its
   wall budget without an answer twice (1200 s, then 3600 s in ``make
   pnr-eq-top-small PNR_EQ_WALL=3600``, both beside other runs). The large
   build's run was stopped in its GDS merge, after the sign-off report and
   before its proof, because the proof could not finish in the time of the
-  run. After these two attempts the whole builds stand
-  unproved, and the per-unit proofs of ``make pnr`` are the proofs of
-  record. A proof on an idle machine with a longer budget, or with hard
-  unit boundaries kept through synthesis and layout, is the next step.
-- The whole small build was laid out from the RTL before the reorder
-  buffer's insert-cycle change (one more payload slot and registered
-  watermark and gate in ``skd_tsc``). The units of ``make pnr`` took the
-  RTL with that change but before the single group FIFO, the reset gating
-  of the outputs and the interval change of the ensemble and the servo.
-  Only the whole large build was laid out from the RTL of this release.
+  run. After these two attempts the whole builds stand unproved, and the
+  per-unit proofs of ``make pnr`` are the proofs of record. A proof on an
+  idle machine with a longer budget, or with hard unit boundaries kept
+  through synthesis and layout, is the next step.
+- The runs did not all take the RTL of this release. The whole small build
+  was laid out before the reorder buffer's insert-cycle change (one more
+  payload slot and a registered watermark and gate in ``skd_tsc``). The
+  units of ``make pnr`` took the RTL with that change, but before the
+  single group FIFO, the reset gating of the outputs and the interval
+  change of the ensemble and the servo. Only the whole large build was laid
+  out from the RTL of this release.
+- ``make pnr``: the proof of ``skd_alu`` can end without an answer at the
+  default wall budget of 1800 s on a loaded machine (5,344 compare points
+  undecided in one run, at a load of three to four times the cores). A
+  second run with a budget of 2100 s proved it in 1063 s.
 - In ``make pnr`` a path between two units is timed at each end against
   the port budget (30% of the period), never as a whole. The whole builds
   time these paths and meet them.
@@ -77,9 +85,15 @@ Timing and layout
   with slow-corner macro delays.
 - The equivalence proofs of ``make pnr`` start from one cycle of reset and
   let an x of the RTL take any value in the netlist.
+- Figures of both builds move by tens of picoseconds, at times more than
+  100 ps, between closely related RTL forms, because synthesis sizes adders
+  and buffers to its own layout estimate.
 
-Verification
-------------
+Verification gaps
+-----------------
+
+These checks were run only in part, or under conditions other than those of
+the product. Each entry says what is left open.
 
 - Mutant M031 (reset value of ``e1_branch_reg`` in ``skd_alu``) is proved
   equivalent to the unmutated sequencer only to depth 12
@@ -91,6 +105,8 @@ Verification
   releases less than 7 cycles apart, because at a generation change records
   up to 8 past the old watermark become due at once and the harness's 6-bit
   keys wrap. It checks that no record leaves while an older one is held.
+  The order across two steps is checked in simulation by ``make unit-tsc``
+  (``step_in_flight``).
 - ``formal`` task ``tod/tod_inc prove`` was stopped at its 540 s limit in
   one ``make formal`` run under a load average of about 25 from other work,
   and ``dnl/dnl_mono written`` took 434 s in that run. Both pass in 114 to
@@ -109,22 +125,22 @@ Verification
 - The coarse count has no preset, so its wrap is tested at the top on a
   count that the testbench deposits in the counter and in its modulo-48
   count in cycle 1 (``make top-wrap``). The deposit also clears the flag of
-  the time-of-day checker that arms its continuity assertion. A wrap reached
-  by counting, 8.9 s after reset, is not simulated.
-- The change from 10 us to 1 ms and back runs outside CI (``make
-  long-interval``), and CI runs the same change with 20 us (``make
-  top-interval``). Both reach the whole second through a host step of whole
-  intervals. A change to 1 s reaches the ensemble only in ``make unit-ens``
-  and in ``dv/unit/ens/ens_program.py``, not at the top. The closed-loop
+  the time-of-day checker that arms its continuity assertion. A wrap
+  reached by counting, 8.9 s after reset, is not simulated.
+- The interval change at the top is run from 10 us to 20 us and back in CI
+  (``make top-interval``) and from 10 us to 1 ms and back outside it
+  (``make long-interval``). Both reach the whole second through a host
+  step of whole intervals. A change to 1 s reaches the ensemble only in
+  ``make unit-ens`` and in ``dv/unit/ens/ens_program.py``. The closed-loop
   cases (DAC free, B present) compare the ensemble time, the weights,
   STATUS, the drop counters, the member frequencies, the level-0 pair
   count, the rate and every DAC frame with the model in every epoch. The
-  ensemble time is held to 1 ps. The frequencies and the rate are held to a
-  bound from the program's roundings at 10 us (2,147,484 in 2^-64 and 35
-  LSB of the rate), far above the 141,207 and 1 LSB seen at most, so an
-  error below that bound would pass. The DAC steps of these cases are too
-  small for the order of the feed-forward at a change to move the ensemble
-  time by 1 ps (about 0.24 ps at 10 us to 1 ms), so that order is checked
+  ensemble time is held to 1 ps. The frequencies and the rate are held
+  only to a bound from the program's roundings at 10 us (2,147,484 in
+  2^-64 and 35 LSB of the rate), far above the 141,207 and 1 LSB seen at
+  most, so a smaller error would pass. The DAC steps of these cases move
+  the ensemble time by about 0.24 ps at most through the order of the
+  feed-forward at a change, below the 1 ps bound, so that order is checked
   by ``make unit-ens`` only.
 - Of ``make long-interval``, ``test_interval_1ms_b_offset`` and
   ``test_interval_1ms_round_trip_loop`` ran on the design with the
@@ -145,52 +161,84 @@ Verification
   VARIANTS=long``, ``test_holdover_across_change``). The servo model at
   the top takes f_A = g (D_prev - D_base), which holds only while A is the
   sole member of the ensemble, so B sends no edges in these cases.
-- ``make top-reset_cycle`` checks the reset levels of the ports from the
-  first edge that samples ``rst`` high, because the interface specification
-  sets no level before it. In the half cycle before that edge, with
-  ``rst`` already high, the random start leaves drawn values on
-  ``pps_fine``, ``lbk_fine`` and ``lbk_sel`` in both builds. ``irq`` is
-  checked from the second reset cycle, because it is registered from the
-  enabled status. A loopback pulse is driven into reset only at the cycle
-  where three quiet epochs placed it, so the test relies on that placement
-  repeating.
-
-Limitations
------------
-
-- An output's first pulse after enable is at the next whole second plus its
-  phase, so an output with a short period waits up to a second.
-- A pulse output compares the seconds of its targets modulo 2^16, so a
-  target that falls more than 2^15 s behind the time of day waits for the
-  seconds to come round instead of being skipped. Only tens of thousands of
-  remainder steps of nearly a second during one catch-up reach it.
-- Steps of the time of day must come at least 1,024 cycles apart, so that at
-  most two step generations meet in the reorder buffer.
+- ``make top-reset_cycle`` checks the ports of the reset rules from the
+  first edge that samples ``rst`` high, where the interface specification
+  starts them, to the cycle in which ``rst`` falls. Before that edge it only
+  logs them. It checks ``irq``, which those rules do not name, from the
+  second reset cycle on, so with a reset of one cycle ``irq`` is not
+  checked. The case with reset on a loopback pulse places reset where three
+  quiet epochs placed the pulse, and fails if they disagree.
 - A corrected record in the first eight cycles after reset meets a
-  watermark that is still filling, and the checker's arrival-span assertion
-  fires. No record can reach the corrected bus that early through capture,
-  merge, dnl and lbk, so ``unit-tsc`` first_arrival_after_reset runs in the
-  error build.
+  watermark that is still filling, and the checker's arrival-span
+  assertion fires. In the block no record can reach the corrected bus that
+  early through capture, merge, fine time and latency correction, so
+  ``make unit-tsc`` runs ``first_arrival_after_reset`` in the error build,
+  with that assertion off.
+
+Product limitations
+-------------------
+
+Each entry says what the host sees at the ports, in the registers, in the
+time or in the records, and what it does about it.
+
+- The outputs take their reset levels only at the first rising edge of
+  ``clk`` that samples ``rst`` high, because the reset is synchronous.
+  Before that edge they hold whatever their flops start with (``pps_fine``,
+  ``lbk_fine`` and ``lbk_sel`` in simulation from a random start). The
+  board ignores the outputs until the clock has run with ``rst`` high.
+- ``irq`` is registered from the enabled status, which reset clears at its
+  first edge, so ``irq`` can still be high in the first cycle after that
+  edge. With a reset of one cycle this is the cycle in which ``rst`` falls.
+  The host holds ``rst`` for at least two cycles, or ignores ``irq`` until
+  the second edge after reset.
+- An output's first pulse after enable is at the next whole second plus its
+  phase, so an output with a short period can wait up to a second for its
+  first pulse. The host enables an output at least a second before it is
+  needed.
+- Records keep their order across two time steps only when the steps take
+  effect at least 1,024 cycles (2.1 us) apart (timestamp notes, "Step
+  generations"). Steps take effect only at ticks. A loop step is at most
+  about half an interval and leaves at least 2,300 cycles to the next tick
+  at 10 us. A host step whose remainder lies within 2.2 us below the
+  interval, however, leaves the time just short of the next grid time, and a
+  further step requested at once can take effect at that tick, 38 cycles
+  after the first at the earliest. The hardware does not prevent this, and
+  no test drives records across two steps that close. The host keeps the
+  remainder of every step at least 2.2 us below the interval, and splits a
+  larger advance into two steps, the second requested after ``step_done`` of
+  the first.
+- A pulse output compares the seconds of its targets modulo 2^16. A target
+  left more than 2^15 s behind the time of day is taken as one ahead of it,
+  and the output then stays silent until the seconds come round. Only tens
+  of thousands of remainder steps of nearly a second during one catch-up
+  reach this. The whole seconds and intervals of a step move the targets
+  with the time, so a host that gives large steps in those fields never
+  meets it.
 - DEFAULT_AVAR's reset value (1e-12) suits the reset interval of 10 us. At
   a 1 s interval it saturates V_j at 2^15 ns^2 and sets the sequencer's
-  saturation flag until MIN_PAIRS pairs are in, so the host writes
-  DEFAULT_AVAR for the interval it uses.
+  saturation flag (interrupt ``saturation``) until MIN_PAIRS pairs are in.
+  The host writes DEFAULT_AVAR for the interval it uses before it changes
+  the interval.
 - At an interval change the epoch number jumps to seconds times the new E,
   and at a step of whole intervals it jumps by the intervals stepped. When
   the new tag lies at or before the last closed tag, the epoch's correction
   is dropped as stale and the epoch counts NO_CORRECTION, whatever the host
-  writes.
+  writes. The host sees one epoch without a valid reference reading, in
+  which the servo does not update its integrator. Nothing need be done.
 - The step test never uses a variance below V_FLOOR (5.519 ps^2, the
-  quantization of one reading of B), so at a 10 us interval a member whose
+  quantization of one reading of B). At a 10 us interval a member whose
   frequency steps by less than about 1.7e-6 (17 ps per epoch at k = 5) is
-  not dropped when both variances sit at the floor. Such a step is followed
-  by the frequency estimate instead. ``top-stat_ensemble``
-  ``test_cap_b_step`` therefore runs its capped step case at noise levels a
-  hundred times those of its first case, where the variances lie above the
-  floor.
+  therefore not dropped while both variances sit at the floor, and no
+  ``member_drop`` is raised. The frequency estimate follows such a step
+  instead, and nothing need be done.
 - When GNSS noise swamps a frequency step (for example 2 ns at 10 us), the
-  innovations cannot tell which member stepped.
-- A member frequency estimated on short epochs carries their noise. After a
+  step test cannot tell which member stepped and may drop the one that did
+  not (``member_drop`` and its DROPS count). The dropped member is
+  re-estimated and is active again after DROP_EPOCHS epochs, as after any
+  drop.
+- A member frequency estimated on short epochs carries their noise, so the
+  host can see one ``member_drop`` soon after a change to a long interval,
+  for a member that has not stepped. After a
   change from 10 us to 1 s it can miss by more than the pair threshold at
   1 s once MIN_PAIRS pairs at the new interval bring the measured
   variances in, and a member is then dropped once and re-estimated
@@ -208,5 +256,5 @@ Limitations
   planned share, which after 10 us to 1 ms is a hundred times.
 - The aging fit takes F in steps of 2^-56, so the rounding alone can move
   its slope by up to 3 x 2^-56 / (N I) per second (I in seconds). At a 10
-  us interval and N = 64 this is 6.5e-14 per second, so the fit is of use
-  only at long intervals.
+  us interval and N = 64 this is 6.5e-14 per second. The host relies on
+  the fitted slope only at long intervals.
