@@ -29,7 +29,9 @@
 #define SKD_CSR_STREAM_SEQ           (SKD_CSR_BASE + 0x02Cu)
 
 #define SKD_ID_VALUE                 0x534B4430u
-#define SKD_VERSION_VALUE            0x00010000u  /* 1.0: [31:16] major, [15:0] minor */
+#define SKD_VERSION_VALUE            0x00010000u  /* 1.0 */
+#define SKD_VERSION_MAJOR(word)      (((word) >> 16) & 0xFFFFu)
+#define SKD_VERSION_MINOR(word)      ((word) & 0xFFFFu)
 
 /* Interrupt status bits */
 #define SKD_IRQ_EPOCH                (1u << 0)
