@@ -192,7 +192,8 @@ when ``interval_us`` changes.
 The update of a level takes 60 cycles (1,020 for all 17 levels), and the
 two finalizes with their hats take about 580 cycles together, so the section
 runs at most about 1,630 cycles, in the epochs where all 17 levels are due.
-This exceeds the 1,320 cycles that the plan gives the Allan work (see Limits).
+This exceeds the 1,320 cycles that the architecture plan's epoch budget
+gives the Allan work (see Limits).
 The figures come from the sequencer's instruction-level model, and ``make
 unit-avar`` logs the worst run of every RTL test.
 

@@ -209,8 +209,8 @@ is), which ``multiply``, ``fraction`` and the two ``scale`` tasks together
 prove for the real multiplier. The solver derives the order of the M1
 inputs again from the sums in this task, and ``order`` states it on its own.
 The shift by K + 1, the clamp and the write queue are checked as they are.
-``written`` asserts the same two properties as the single property it
-replaces, at the same bound, so that property is no longer run.
+``written`` asserts both properties of the written table at the same
+bound.
 
 Note that ``exact_halves`` and ``exact_sum`` are not needed for the order.
 They show that the multiplier is exact for every 24-bit input. The solver did

@@ -374,7 +374,8 @@ Limits
   N_MEMBERS.
 - The step test is inactive with a single active member, because the
   member's prediction error against itself is zero.
-- The section needs about twice the 300 cycles that the plan gives it.
+- The section needs about twice the 300 cycles that the architecture plan's epoch budget
+  gives it.
 - The step test cannot tell which member stepped while GNSS noise swamps
   the step (2 ns of GNSS jitter at 10 us against a step of 10 ps per
   epoch, for example), so it then blames a member at random.

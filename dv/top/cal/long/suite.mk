@@ -1,5 +1,4 @@
-# Long run outside CI (about 30 minutes on one core):
-#   make suite SUITE=top-cal-long SUITE_DIR=dv/top/cal/long
+# Long run outside CI (about 30 minutes on one core): make long-cal
 include dv/top/top.mk
 VARIANTS := small
 TIMEOUT  := 5400
