@@ -5,6 +5,7 @@ from cocotb.utils import get_sim_time
 
 from axil import RESP_OKAY
 from cycles import SAMPLE_BEFORE_RISE_PS
+from reset_levels import RESET_LEVELS, ports_off_level, reset_misses
 from testbench import CLOCK_PERIOD_PS, start_watchdog
 from timebase import Record
 from top_bench import CSR, DNL, LBK, SRV, TOD, TSC, TopBench
@@ -16,37 +17,8 @@ INTERVAL_CYCLES = 4800
 SPI_DIV_SLOW = 255                   # a DAC frame of 12,495 cycles
 
 
-# Levels from the first edge that samples rst high to the end of the cycle
-# in which rst falls (interface specification, Clock and reset). The fine
-# codes follow their pulses and tlast is always high.
-RESET_LEVELS = {
-    "s_axil_awready": 0,
-    "s_axil_wready": 0,
-    "s_axil_arready": 0,
-    "s_axil_bvalid": 0,
-    "s_axil_rvalid": 0,
-    "m_axis_tvalid": 0,
-    "m_axis_tlast": 1,
-    "pps_pulse": 0,
-    "pps_fine": 0,
-    "lbk_pulse": 0,
-    "lbk_fine": 0,
-    "lbk_sel": 0,
-    "fe_cal_sel": 0,
-    "dac_cs_n": 1,
-    "dac_sclk": 0,
-}
-
-
-def misses(dut, cycle_label):
-    found = []
-    for name, level in RESET_LEVELS.items():
-        value = getattr(dut, name).value
-        if not value.is_resolvable:
-            found.append(f"{cycle_label}: {name}={value}")
-        elif int(value) != level:
-            found.append(f"{cycle_label}: {name}={int(value):#x}, expected {level:#x}")
-    return found
+def misses(dut, reset_cycle, cycle_label):
+    return [f"{cycle_label}: {miss}" for miss in reset_misses(dut, reset_cycle)]
 
 
 async def before_rise(reference):
@@ -78,10 +50,10 @@ async def hold_reset(dut, length, failures, label, on_fall=None):
             if on_fall is not None:
                 on_fall()
             await before_rise(edge)
-            failures += misses(dut, f"{label} cycle 0")
+            failures += misses(dut, index, f"{label} cycle 0")
         else:
             await before_rise(edge)
-            failures += misses(dut, f"{label} reset cycle {index}")
+            failures += misses(dut, index, f"{label} reset cycle {index}")
     return e0_time
 
 
@@ -99,16 +71,15 @@ def hold_requests(dut):
     dut.m_axis_tready.value = 1
 
 
-async def irq_quiet_from_second_cycle(dut, length, failures, label):
-    # irq is registered from the enabled status, which reset clears at the
-    # first sampling edge, so irq must be low from the second reset cycle.
-    # Runs beside hold_reset, started at the same falling edge.
-    for index in range(1, length + 1):
-        await RisingEdge(dut.clk)
-        await before_rise(int(get_sim_time("ps")))
-        if index >= 2 and int(dut.irq.value):
-            name = "cycle 0" if index == length else f"reset cycle {index}"
-            failures.append(f"{label} {name}: irq high")
+def log_before_first_edge(dut):
+    # No rule applies before the first edge that samples rst, so the drawn
+    # values are only logged, each code with the strobe that qualifies it.
+    off = ports_off_level(dut)
+    dut._log.info(f"ports off their reset level before the first edge: {off}")
+    for rule in RESET_LEVELS:
+        if rule.strobe is not None and rule.port in off:
+            strobe = getattr(dut, rule.strobe).value
+            dut._log.info(f"{rule.port} off its level with {rule.strobe}={strobe}")
 
 
 # FIRST RESET FROM RANDOM STATE
@@ -126,13 +97,8 @@ async def test_first_reset_from_random_start(dut):
     cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
     start_watchdog(dut.clk, 20_000)
     await Timer(CLOCK_PERIOD_PS // 2 - SAMPLE_BEFORE_RISE_PS, unit="ps")
-    before = misses(dut, "before the first edge")
-    dut._log.info(f"ports off their reset level before the first edge, where no rule "
-                  f"applies: {before}")
-    length = 3
-    irq_task = cocotb.start_soon(irq_quiet_from_second_cycle(dut, length, failures, "first"))
-    e0_time = await hold_reset(dut, length, failures, "first")
-    await irq_task
+    log_before_first_edge(dut)
+    e0_time = await hold_reset(dut, 3, failures, "first")
     taken = await watch_held_requests(dut, e0_time, failures, "first")
     dut._log.info(f"requests held across the release taken at {taken}")
     assert not failures, "\n".join(failures[:40])
@@ -230,11 +196,6 @@ class Traffic:
         await bench.write(SRV + 0x00, 1)
 
 
-def active_ports(dut):
-    return sorted(name for name, level in RESET_LEVELS.items()
-                  if int(getattr(dut, name).value) != level)
-
-
 async def wait_for(bench, condition, limit):
     for _ in range(limit):
         await bench.cycles.next_fall()
@@ -310,9 +271,7 @@ async def reset_into(bench, length, failures, label, held):
         if held:
             hold_requests(dut)
 
-    irq_task = cocotb.start_soon(irq_quiet_from_second_cycle(dut, length, failures, label))
     e0_time = await hold_reset(dut, length, failures, label, on_fall=release)
-    await irq_task
     await after_reset(bench, e0_time, failures, label, held)
 
 
@@ -366,9 +325,9 @@ async def test_reset_mid_traffic(dut):
         wanted = {"dac_cs_n", "m_axis_tvalid", "fe_cal_sel", response}
         if outputs:
             wanted.add("pps_pulse")
-        ready = await wait_for(bench, lambda: wanted <= set(active_ports(dut)),
+        ready = await wait_for(bench, lambda: wanted <= set(ports_off_level(dut)),
                                4 * INTERVAL_CYCLES)
-        active = active_ports(dut)
+        active = ports_off_level(dut)
         dut._log.info(f"{label}: reset at cycle {bench.cycles.now()} with "
                       f"{', '.join(active)} active")
         if not ready:
