@@ -1,24 +1,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from reset_levels import reset_misses, unknown_ports
 from testbench import start_clock, start_watchdog
-
-# Ports that the reset rules keep quiet, with their value in reset and in
-# the cycle in which reset falls.
-QUIET = {
-    "s_axil_awready": 0,
-    "s_axil_wready": 0,
-    "s_axil_arready": 0,
-    "s_axil_bvalid": 0,
-    "s_axil_rvalid": 0,
-    "m_axis_tvalid": 0,
-    "pps_pulse": 0,
-    "lbk_pulse": 0,
-    "fe_cal_sel": 0,
-    "lbk_sel": 0,
-    "dac_cs_n": 1,
-    "dac_sclk": 0,
-}
 
 INPUTS = (
     "tdc_valid",
@@ -41,22 +25,11 @@ RESET_CYCLES = 8
 RUN_CYCLES = 64
 
 
-def misses(dut, expect_values):
-    found = []
-    for name, level in QUIET.items():
-        value = getattr(dut, name).value
-        if not value.is_resolvable:
-            found.append(f"{name}={value}")
-        elif expect_values and int(value) != level * ((1 << len(value)) - 1):
-            found.append(f"{name}={int(value):#x}")
-    return found
-
-
 @cocotb.test()
 async def test_reset_from_x(dut):
     # Every flop and macro starts at X. From the first edge that samples
-    # reset high, the quiet ports must be known and at their reset values,
-    # also in the cycle in which reset falls, and known from then on.
+    # reset high, the ports of the reset table must be known and at their
+    # levels, also in the cycle in which reset falls, and known from then on.
     dut.rst.value = 1
     for name in INPUTS:
         getattr(dut, name).value = 0
@@ -68,13 +41,13 @@ async def test_reset_from_x(dut):
     failures = []
     await FallingEdge(dut.clk)
     await RisingEdge(dut.clk)
-    for cycle in range(RESET_CYCLES):
+    for cycle in range(1, RESET_CYCLES + 1):
         await FallingEdge(dut.clk)
-        failures += [f"reset cycle {cycle}: {miss}" for miss in misses(dut, True)]
+        failures += [f"reset cycle {cycle}: {miss}" for miss in reset_misses(dut, cycle)]
     dut.rst.value = 0
-    failures += [f"cycle 0: {miss}" for miss in misses(dut, True)]
+    failures += [f"cycle 0: {miss}" for miss in reset_misses(dut, RESET_CYCLES)]
 
     for cycle in range(1, RUN_CYCLES):
         await FallingEdge(dut.clk)
-        failures += [f"cycle {cycle}: {miss}" for miss in misses(dut, False)]
+        failures += [f"cycle {cycle}: {miss}" for miss in unknown_ports(dut)]
     assert not failures, "\n".join(failures[:40])
