@@ -161,13 +161,11 @@ the product. Each entry says what is left open.
   VARIANTS=long``, ``test_holdover_across_change``). The servo model at
   the top takes f_A = g (D_prev - D_base), which holds only while A is the
   sole member of the ensemble, so B sends no edges in these cases.
-- ``make top-reset_cycle`` checks the ports of the reset rules from the
-  first edge that samples ``rst`` high, where the interface specification
-  starts them, to the cycle in which ``rst`` falls. Before that edge it only
-  logs them. It checks ``irq``, which those rules do not name, from the
-  second reset cycle on, so with a reset of one cycle ``irq`` is not
-  checked. The case with reset on a loopback pulse places reset where three
-  quiet epochs placed the pulse, and fails if they disagree.
+- ``make top-reset_cycle`` and ``make gate-reset`` check the ports' reset
+  levels (one table, ``dv/lib/reset_levels.py``) from the first edge that
+  samples ``rst`` high, because the interface specification sets no level
+  before it. The case with reset on a loopback pulse places reset where
+  three quiet epochs placed the pulse, and fails if they disagree.
 - A corrected record in the first eight cycles after reset meets a
   watermark that is still filling, and the checker's arrival-span
   assertion fires. In the block no record can reach the corrected bus that
@@ -184,13 +182,9 @@ time or in the records, and what it does about it.
 - The outputs take their reset levels only at the first rising edge of
   ``clk`` that samples ``rst`` high, because the reset is synchronous.
   Before that edge they hold whatever their flops start with (``pps_fine``,
-  ``lbk_fine`` and ``lbk_sel`` in simulation from a random start). The
+  ``lbk_fine`` and ``lbk_sel`` in simulation from a random start, while
+  their strobes ``pps_pulse`` and ``lbk_pulse`` are already low). The
   board ignores the outputs until the clock has run with ``rst`` high.
-- ``irq`` is registered from the enabled status, which reset clears at its
-  first edge, so ``irq`` can still be high in the first cycle after that
-  edge. With a reset of one cycle this is the cycle in which ``rst`` falls.
-  The host holds ``rst`` for at least two cycles, or ignores ``irq`` until
-  the second edge after reset.
 - An output's first pulse after enable is at the next whole second plus its
   phase, so an output with a short period can wait up to a second for its
   first pulse. The host enables an output at least a second before it is

@@ -179,8 +179,10 @@ X, and the cell models run without timing checks.
 Suite              What it checks
 =================  ==========================================================
 ``gate-reset``     From the first edge that samples ``rst`` high, and in the
-                   cycle in which it falls, every port of the reset rules of
-                   the interface specification is known and at its reset
+                   cycle in which it falls, every port of the reset table
+                   ``dv/lib/reset_levels.py`` (the reset rules of the
+                   interface specification, ``m_axis_tlast``, ``pps_fine``,
+                   ``lbk_fine`` and ``irq``) is known and at its reset
                    value. For 63 cycles after that they stay known.
 ``gate-stamp``     The stamp suite's rated-load case: events on every channel
                    at rated load with random backpressure, and every record

@@ -222,9 +222,10 @@ unit takes no record, decision, B record, tick or register request, and
 reset is dropped without a count.
 
 ``lbk_pulse``, ``lbk_sel`` and ``lbk_fine`` come straight from registers, so
-that the board sees no gate on them. They are low from the second cycle of
-``rst`` to the first cycle after it falls. A pulse that was placed in the
-first cycle of ``rst`` is still driven, and its return is not measured.
+that the board sees no gate on them. They are low from the first edge that
+samples ``rst`` high to the first cycle after it falls. A pulse driven in
+the cycle in which ``rst`` rises, before that edge, is still driven, and its
+return is not measured.
 
 Limitations
 -----------
