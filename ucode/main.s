@@ -73,33 +73,31 @@ avar_none:
         .equ    LS_SRV_DAC_BASE, 0x104
         .equ    LS_SRV_INTERVAL, 0x107
         .equ    LS_ENS_Q, 0x150
-        .equ    LS_ENS_LAST_F, 0x151
+        .equ    LS_ENS_OPEN_PHASE, 0x151
         .equ    LS_SRV_D_PREV, 0x141
 
+; The phase of an interval is formed in the run that opens it, with the
+; interval in force from that tick, and added to Q by the next run, so that
+; a change of the interval at the next tick leaves it alone.
 ens_single:
-        ld      r8, LS_ENS_LAST_F
         ld      r9, LS_SRV_INTERVAL
         ld      r10, LS_SRV_EFC_GAIN
         ld      r11, LS_SRV_D_PREV
         ld      r12, LS_SRV_DAC_BASE
         ld      r13, LS_ENS_Q
-        nop     1
-        mov     r1, r8
+        ld      r14, LS_ENS_OPEN_PHASE
         li      r3, 1000
         nop     1
         sub     r11, r11, r12           ; D in force less D_base
-        nop     1
         mul     r2, r9.lu, r3.lu        ; interval in ns
-        li      r3, 32
+        add     r13, r13, r14           ; close the last interval
         mul     r42, r11.ls, r10.lu     ; f_A = g (D - D_base)
-        nop     2
-        call    mulhi                   ; phase of the last interval, 2^-32 ns
-        add     r13, r13, r1
-        nop     2
-        sar     r14, r13, 16
-        st      r13, LS_ENS_Q
-        st      r42, LS_ENS_LAST_F
-        sub     r40, r32, r14
+        mul     r1, r11.ls, r10.lu      ; f_A again, for mulhi
+        li      r3, 32
+        sar     r15, r13, 16
         andi    r41, r35, 1
-        nop     1
+        st      r13, LS_ENS_Q
+        sub     r40, r32, r15
+        call    mulhi                   ; phase of the open interval, 2^-32 ns
+        st      r1, LS_ENS_OPEN_PHASE
         ret

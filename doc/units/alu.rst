@@ -289,7 +289,18 @@ Allan and ensemble sections exist. The fallback of ``avar_epoch`` returns at
 once, and the fallback of ``ens_epoch`` is the ensemble with A as its sole
 active member (weight 2^30). Its A runs at f_A = g (D_prev - D_base) against
 the ensemble, so r42 holds that value and r40 = r32 - Q, where Q (2^-32 ns)
-grows each epoch by the f_A of the last interval times the interval.
+is the phase that A has built up against the ensemble since reset.
+
+Each closed interval adds to Q its f_A times the interval that was in force
+over it, so the ensemble time does not move when the interval changes, as in
+the ensemble section (Interval change in doc/units/ens.rst). The program
+forms that product in the run that opens the interval, from the interval in
+force from its tick, and keeps it in state word 0x151 of ``skd_srv``. The
+next run adds it to Q as it stands, so a new interval at that run's tick
+does not enter it. The product and the shift of Q to phase units both round
+toward minus infinity. r40 is therefore never below the exact value, and it
+exceeds it by less than one phase LSB plus 2^-32 ns for each epoch since
+reset.
 
 ============ ============================================================= ============
 register     content                                                       format

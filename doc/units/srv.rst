@@ -284,7 +284,8 @@ word     content
 0x148    cached reciprocals, each with the value it was
 to 0x155 taken of (I, g, (N^3 - N) x ``interval_us``, b)
 0x150    fallback ensemble Q
-0x151    fallback ensemble f_A of the last interval
+0x151    fallback ensemble phase of the interval opened at the
+         last run's tick, f_A times that interval
 ======== ===================================================
 
 Epoch inputs
