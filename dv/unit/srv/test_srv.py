@@ -239,6 +239,70 @@ async def test_interval_change_holdover(dut):
     await report_cycles(bench, dut)
 
 
+def fallback_ensemble(dut):
+    """x_EG (r40) and f_A (r42) as the fallback program left them."""
+    regs = dut.u_alu.u_regfile.regs_reg
+    return (stat_bench.signed(int(regs[40].value), 64),
+            stat_bench.signed(int(regs[42].value), 64))
+
+
+@cocotb.test()
+async def test_fallback_interval_change(dut):
+    """Ensemble time of the fallback program across changes of the interval."""
+    bench = await make_bench(dut, cycles=1_500_000)
+    gain, dac_base = 2_000_003, 0x80000
+    rng = np.random.default_rng(11)
+
+    # (interval in force from the segment's first tick, epochs), with a
+    # reset in between that must start the ensemble on A's time again
+    runs = [
+        [(1_000_000, 12), (250_000, 10), (1_000_000, 10)],
+        [(1_000_000, 1), (100_000, 6)],
+    ]
+    worst = 0.0
+    for segments in runs:
+        await bench.restart()
+        await configure(bench, tc_log2=4, efc_gain=gain, dac_base=dac_base)
+        phase_ns = 0.0                  # A against the ensemble, from the formula
+        e_t = round(6.0 * 65536)        # walks the DAC a few hundred codes an epoch
+        for interval_us, epochs in segments:
+            bench.dut.interval_us.value = interval_us
+            for _ in range(epochs):
+                x_ag = int(rng.integers(-(1 << 30), 1 << 30))
+                words = {
+                    stat_bench.LS_PM_VALID: PM_ALL_VALID,
+                    stat_bench.LS_PM_X_AG: x_ag,
+                    stat_bench.LS_PM_X_AB: 0,
+                    stat_bench.LS_PM_X_BG: 0,
+                    stat_bench.LS_PM_E_T: e_t,
+                    stat_bench.LS_GREF_STATUS: TRACK | (1 << 2),
+                    stat_bench.LS_GREF_RESIDUAL: e_t,
+                    stat_bench.LS_GREF_OFFSET: e_t,
+                }
+                frames = len(bench.dac.frames)
+                await bench.epoch(words)
+
+                # the code sent at this tick is in force over the interval it opens
+                assert len(bench.dac.frames) == frames + 1, "no DAC frame after the tick"
+                code = bench.dac.code
+                x_eg, f_a = fallback_ensemble(dut)
+                expected_f = (code - dac_base) * gain
+                expected_x = x_ag - phase_ns * 65536.0
+                error = x_eg - expected_x
+                worst = max(worst, abs(error))
+                assert f_a == expected_f, f"f_A {f_a}, expected {expected_f} for code {code:#x}"
+                # Each interval's phase is floored to 2^-32 ns and Q to fine
+                # units, so x_EG may sit up to one fine unit and a little above.
+                assert -0.01 <= error <= 1.01, (
+                    f"x_EG {x_eg} against {expected_x:.2f} at {interval_us} us, "
+                    f"{error:.2f} fine units off")
+                phase_ns += expected_f * 2.0**-64 * interval_us * 1000.0
+        assert phase_ns != 0.0, "case must steer the DAC"
+    assert not bench.dac.errors, bench.dac.errors
+    dut._log.info("fallback ensemble: largest error of x_EG %.3f fine units", worst)
+    await report_cycles(bench, dut)
+
+
 @cocotb.test()
 async def test_acquisition(dut):
     """A lagging ToD is stepped forward and a leading one slewed back."""
