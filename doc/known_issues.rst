@@ -238,11 +238,6 @@ time or in the records, and what it does about it.
   variances in, and a member is then dropped once and re-estimated
   (``dv/unit/ens/ens_program.py`` with 100 epochs at 10 us before the
   change).
-- The epoch program's fallback for a build without the ensemble section
-  integrates the phase of the closed interval with the interval in force
-  from the tick, so at a change its ensemble time moves by the steering
-  fed forward times the difference of the intervals. The product's
-  program always carries the ensemble section.
 - The rate and DAC code written in the epoch before an interval change are
   formed for the old interval and apply over the first interval of the new
   one, because the program cannot see a pending interval. For that interval
