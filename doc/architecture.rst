@@ -84,8 +84,9 @@ the order across events that move the time of day or a latency:
   whose coarse count is at or after the step's cycle carries the next step
   generation. A record of a newer generation is ordered after every record
   of the older one, and the watermark carries the generation of the records
-  it was formed from. Steps come at least one interval apart, far more than
-  the buffer's span, so at most two generations meet in the buffer.
+  it was formed from. The time-of-day unit applies steps at least 1,024
+  cycles apart, far more than the buffer's span, so at most two generations
+  meet in the buffer.
 
 Unit interfaces
 ---------------

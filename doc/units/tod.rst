@@ -118,12 +118,20 @@ whole seconds S, whole intervals Q and a remainder R below I (ns and
 
 A request is refused with ``step_refused`` when S is negative (the seconds
 field is signed), Q is not below E, R is not below I, or the loop's seconds are
-not zero. A valid request applies at the first tick C at or after cycle
-a + 37, where a is the cycle of its acknowledge or of ``loop_step_valid``. A
-later request of either source restarts that wait for both. A tick that
-changes the interval applies no step. When the host's and the loop's step are
-both pending at the tick, the host's applies and the loop's is refused with
-``step_refused``. ``step_done`` pulses in cycle C.
+not zero. A valid request applies at the first tick C at or after both cycle
+a + 37 and cycle C' + 1,024, where a is the cycle of its acknowledge or of
+``loop_step_valid`` and C' is the tick of the last applied step (after reset
+only the first bound holds). A later request of either source restarts that
+wait for both. A tick that changes the interval applies no step. When the
+host's and the loop's step are both pending at the tick, the host's applies
+and the loop's is refused with ``step_refused``. ``step_done`` pulses in
+cycle C.
+
+We space steps this way because a remainder of nearly an interval leaves T
+just short of the next grid time, and a second step requested at once would
+otherwise apply some 40 cycles after the first. The reorder buffer of the
+timestamp unit tells only two step generations apart (Timestamp capture and
+reorder, "Step generations"), and the spacing keeps a third out of it.
 
 For a step applied at tick C:
 
@@ -241,6 +249,7 @@ rate, bound, slew taken at tick C (sampled)         C - 6
 new rate, bound, slew act on INC(n)                 n >= C + 31
 step applied at tick C visible in ``tod_time``      C + 7
 step request to first possible tick                 a + 37
+step applied at tick C' to next possible step       C' + 1,024
 interval request pending for ticks from             a + 8
 pulse output first examined after enable            a + 12
 =================================================== ================

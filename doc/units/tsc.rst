@@ -96,8 +96,8 @@ therefore carries a 2-bit step generation, and order is taken on the pair
   of the older one. Within a generation the key compare above holds.
 - The coarse count is compared with C + 7 for 1,024 cycles after the pulse.
   After that every record is of the current generation. Steps must therefore
-  come at least 1,024 cycles apart (they come at ticks, at least 10 us
-  apart), and at most two generations meet in the unit.
+  come at least 1,024 cycles apart, which the time-of-day unit ensures (Time
+  of day, "Steps"), and at most two generations meet in the unit.
 - The loopback gate end belongs to the generation in force when
   ``gate_active`` rose.
 

@@ -52,6 +52,9 @@ module skd_tod_step (
   // output takes the negated shift two cycles after the tod_time it starts
   // from, so the outputs see the new shift 14 cycles after the switch.
   localparam [3:0] PULSE_SHIFT_DELAY = 4'd14;
+  // Steps apply at least 2^GAP_W cycles apart, the span over which the
+  // stamp unit's reorder buffer tells two step generations apart.
+  localparam GAP_W = 10;
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_CHECK = 3'd1;
@@ -114,12 +117,16 @@ module skd_tod_step (
   reg [16:0] applied_eps_less_reg;
   reg refused_reg;
 
+  // SPACING OF APPLIED STEPS
+  reg [GAP_W-1:0] gap_left_reg;  // cycles before another step may apply
+  reg gap_open_reg;
+
   wire new_request = host_go | loop_valid;
   wire host_ok = ~host_sec_reg[47] && (host_q_reg < active_eps) && (host_ns_reg < active_ns);
   wire loop_ok = (loop_amount_reg[93:46] == 48'd0) && (loop_amount_reg[45:16] < active_ns);
   wire pick_host = host_pend_reg;
   wire check_ok = pick_host ? host_ok : loop_ok;
-  wire apply_now = (state_reg == STATE_READY) & tick_early & ~interval_switch;
+  wire apply_now = (state_reg == STATE_READY) & tick_early & ~interval_switch & gap_open_reg;
 
   // NEGATED SHIFT FOR THE PULSE OUTPUTS, TWO HALVES
   wire shift_ns_zero = (new_shift_ns_reg == 30'd0);
@@ -248,6 +255,8 @@ module skd_tod_step (
       add_b_ns_reg         <= 30'd0;
       add_b_frac_reg       <= 16'd0;
       refused_reg          <= 1'b0;
+      gap_left_reg         <= {GAP_W{1'b0}};
+      gap_open_reg         <= 1'b1;
     end else begin
       refused_reg <= 1'b0;
       apply_reg <= apply_now;
@@ -363,6 +372,19 @@ module skd_tod_step (
           end
         end else begin
           loop_pend_reg <= 1'b0;
+        end
+      end
+
+      // STEP SPACING
+      // The flag opens 2^GAP_W cycles after the apply cycle, so a ready
+      // step waits in STATE_READY for the first tick after that.
+      if (apply_now) begin
+        gap_left_reg <= {GAP_W{1'b1}};
+        gap_open_reg <= 1'b0;
+      end else if (gap_left_reg != {GAP_W{1'b0}}) begin
+        gap_left_reg <= gap_left_reg - {{(GAP_W - 1) {1'b0}}, 1'b1};
+        if (gap_left_reg == {{(GAP_W - 1) {1'b0}}, 1'b1}) begin
+          gap_open_reg <= 1'b1;
         end
       end
 
