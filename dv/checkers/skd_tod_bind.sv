@@ -15,5 +15,6 @@ bind skd_tod skd_tod_checker #(
     .s_reg_err   (s_reg_err),
     .s_ls_rd     (s_ls_rd),
     .s_ls_rdata  (s_ls_rdata),
-    .pps_pulse   (pps_pulse)
+    .pps_pulse   (pps_pulse),
+    .step_done   (step_done)
 );

@@ -1,4 +1,4 @@
-// Bound checker for skd_tod: monotonic time, slew bound and bus rules.
+// Bound checker for skd_tod: monotonic time, slew bound, step spacing and bus rules.
 module skd_tod_checker #(
     parameter N_OUT = 8
 ) (
@@ -15,11 +15,13 @@ module skd_tod_checker #(
     input logic             s_reg_err,
     input logic             s_ls_rd,
     input logic [     63:0] s_ls_rdata,
-    input logic [N_OUT-1:0] pps_pulse
+    input logic [N_OUT-1:0] pps_pulse,
+    input logic             step_done
 );
 
   // Increments in units of 2^-48/12 ns, 2 ns included
   localparam longint unsigned TWO_NS_UNITS = 64'd2 * 64'd12 * (64'd1 << 48);
+  localparam int STEP_SPACING = 1024;
 
   logic [63:0] inc_units;
   logic [63:0] base_units;
@@ -28,6 +30,8 @@ module skd_tod_checker #(
   logic        after_reset;
   logic [ 3:0] ls_rd_history;
   logic [ 4:0] open_requests;
+  logic        step_seen;
+  logic [10:0] since_step;  // saturates at STEP_SPACING
 
   assign inc_units  = TWO_NS_UNITS + 64'd12 * inc_selected[47:0] + inc_selected[51:48];
   assign base_units = TWO_NS_UNITS + 64'd12 * inc_base_used[47:0] + inc_base_used[51:48];
@@ -43,10 +47,18 @@ module skd_tod_checker #(
       after_reset   <= 1'b0;
       ls_rd_history <= '0;
       open_requests <= '0;
+      step_seen     <= 1'b0;
+      since_step    <= '0;
     end else begin
       after_reset   <= 1'b1;
       ls_rd_history <= {ls_rd_history[2:0], s_ls_rd};
       open_requests <= open_requests + 5'(s_reg_req) - 5'(s_reg_ack);
+      if (step_done) begin
+        step_seen  <= 1'b1;
+        since_step <= 11'd1;
+      end else if (since_step < 11'(STEP_SPACING)) begin
+        since_step <= since_step + 11'd1;
+      end
     end
   end
 
@@ -75,6 +87,11 @@ module skd_tod_checker #(
   assert property (@(posedge clk) rst |-> !s_reg_ack);
   a_no_ack_after_reset :
   assert property (@(posedge clk) rst |=> !s_reg_ack);
+
+  // STEP SPACING
+  a_step_spacing :
+  assert property (@(posedge clk) disable iff (rst) step_done && step_seen |->
+      since_step >= 11'(STEP_SPACING));
 
   // LOAD/STORE READ DATA ONLY TWO CYCLES AFTER A READ
   a_ls_quiet :
