@@ -745,3 +745,180 @@ async def random_operations(dut):
     await bench.write(out_addr(0, "skipped"), 0)
     assert await bench.read(SKIP_TOTAL) == 0
     assert await bench.read(out_addr(0, "skipped")) == 0
+
+
+# STEP SPACING
+STEP_READY = 37
+STEP_GAP = 1024
+INTERVAL_FINE = 10_000 << 16
+
+
+def remainder_before_tick(cycles):
+    """Remainder, in fine units, of a step that leaves the time about `cycles`
+    cycles short of the next grid time at rate zero."""
+    return INTERVAL_FINE - (cycles * 25 * 2**16) // 12
+
+
+def spaced_steps(expected, requests):
+    """Ticks at which the steps requested in cycles `requests` apply, each
+    requested after the one before applied: the first tick at or after both
+    a + 37 and the previous step + 1,024 that does not change the interval.
+    The list ends at the first step that has not applied by the end of the run."""
+    ticks = [n for n, row in enumerate(expected) if row["tick"] and not row["changed"]]
+    applied = []
+    for request in requests:
+        earliest = request + STEP_READY
+        if applied:
+            assert request > applied[-1], "request made before the previous step applied"
+            earliest = max(earliest, applied[-1] + STEP_GAP)
+        tick = next((n for n in ticks if n >= earliest), None)
+        if tick is None:
+            break
+        applied.append(tick)
+    return applied
+
+
+def spacing_decides(expected, requests):
+    """Count of requests whose step would have applied earlier without the
+    1,024-cycle spacing."""
+    ticks = [n for n, row in enumerate(expected) if row["tick"] and not row["changed"]]
+    applied = spaced_steps(expected, requests)
+    return sum(1 for request, previous in zip(requests[1:], applied)
+               if any(request + STEP_READY <= n < previous + STEP_GAP for n in ticks))
+
+
+async def load_step(bench, sec, intervals, ns, frac):
+    for addr, value in ((STEP_SEC_LO, sec & 0xFFFFFFFF), (STEP_SEC_HI, (sec >> 32) & 0xFFFF),
+                        (STEP_INTERVALS, intervals), (STEP_NS, ns), (STEP_FRAC, frac)):
+        await bench.write(addr, value)
+
+
+async def go_step(bench, sec, intervals, ns, frac):
+    # The step registers were loaded beforehand, so the request costs one write.
+    ack = await bench.write(CONTROL, CONTROL_STEP)
+    bench.model.add(ack, "host_step", sec, intervals, ns, frac)
+    return ack
+
+
+async def loop_step_at(bench, value):
+    await bench.loop_step(value)
+    return bench.cycle - 1      # loop_step returns one cycle after its strobe
+
+
+async def wait_step_done(bench, limit=12_000):
+    for _ in range(limit):
+        await FallingEdge(bench.dut.clk)
+        if int(bench.dut.step_done.value):
+            return bench.cycle
+    raise AssertionError(f"no step_done within {limit} cycles")
+
+
+async def step_near_tick(bench, cycles, sec=0, intervals=0):
+    remainder = remainder_before_tick(cycles)
+    return await bench.host_step(sec, intervals, remainder >> 16, remainder & 0xFFFF)
+
+
+async def step_pair(bench, cycles, second):
+    """A host step that leaves the next tick about `cycles` cycles after it,
+    then `second` requested in the cycles right after it applied."""
+    first = await step_near_tick(bench, cycles, sec=1, intervals=2)
+    if second[0] == "host":
+        await load_step(bench, *second[1:])
+        await wait_step_done(bench)
+        return [first, await go_step(bench, *second[1:])]
+    await wait_step_done(bench)
+    return [first, await loop_step_at(bench, amount(0, *second[1:]))]
+
+
+def check_spacing(bench, requests):
+    expected = bench.check()
+    applied = spaced_steps(expected, requests)
+    assert bench.events["step_done"] == applied, (
+        f"step_done at {bench.events['step_done']}, expected {applied}")
+    return expected
+
+
+@cocotb.test()
+async def step_spacing_host_after_host(dut):
+    bench = await make_bench(dut, 40000)
+    await bench.wait_tick()
+    requests = await step_pair(bench, 60, ("host", 0, 5, 4321, 0x1357))
+    # the tick 60 cycles on leaves the second step pending
+    await bench.wait_tick()
+    assert await bench.read(STATUS) == 0b10
+    for _ in range(2):
+        await bench.wait_tick()
+    await bench.wait_cycles(20)
+    expected = check_spacing(bench, requests)
+    assert spacing_decides(expected, requests) == 1
+    assert len(bench.events["step_done"]) == 2
+
+
+@cocotb.test()
+async def step_spacing_loop_after_host(dut):
+    bench = await make_bench(dut, 40000)
+    await bench.wait_tick()
+    requests = await step_pair(bench, 45, ("loop", 777, 0x2222))
+    for _ in range(3):
+        await bench.wait_tick()
+    await bench.wait_cycles(20)
+    expected = check_spacing(bench, requests)
+    assert spacing_decides(expected, requests) == 1
+    assert len(bench.events["step_done"]) == 2
+
+
+@cocotb.test()
+async def step_spacing_reset_in_wait(dut):
+    # The first tick after reset comes 4,800 cycles after it, so a wait that
+    # outlived reset could not move the first step. We check that the waiting
+    # step is dropped and that the spacing starts afresh from the next step.
+    bench = await make_bench(dut, 60000)
+    await bench.wait_tick()
+    requests = await step_pair(bench, 50, ("host", 0, 1, 100, 0))
+    await bench.wait_tick()
+    await bench.wait_cycles(random.randrange(10, 900))
+    assert await bench.read(STATUS) == 0b10
+    expected = check_spacing(bench, requests)
+    assert len(bench.events["step_done"]) == 1
+    assert spacing_decides(expected, requests) == 1
+    await bench.restart()
+    assert await bench.read(STATUS) == 0
+    requests = await step_pair(bench, 50, ("loop", 9000, 0xFFFF))
+    for _ in range(3):
+        await bench.wait_tick()
+    await bench.wait_cycles(20)
+    expected = check_spacing(bench, requests)
+    assert spacing_decides(expected, requests) == 1
+    assert len(bench.events["step_done"]) == 2
+
+
+@cocotb.test()
+async def step_spacing_random(dut):
+    # Random start phase, tick distance after the first step of a pair and
+    # delay of the second. The first pair always falls inside the spacing.
+    bench = await make_bench(dut, 90000)
+    await bench.wait_cycles(random.randrange(4800))
+    requests = []
+    for index in range(5):
+        cycles = 50 if index == 0 else random.randrange(8, 1100)
+        if random.randrange(2):
+            second = ("host", random.randrange(3), random.randrange(4), random.randrange(10_000),
+                      random.randrange(65536))
+        else:
+            second = ("loop", random.randrange(10_000), random.randrange(65536))
+        first = await step_near_tick(bench, cycles, sec=random.randrange(3),
+                                     intervals=random.randrange(4))
+        if second[0] == "host":
+            await load_step(bench, *second[1:])
+        await wait_step_done(bench)
+        await bench.wait_cycles(0 if index == 0 else random.randrange(1200))
+        if second[0] == "host":
+            requests += [first, await go_step(bench, *second[1:])]
+        else:
+            requests += [first, await loop_step_at(bench, amount(0, *second[1:]))]
+        await wait_step_done(bench)
+        await bench.wait_cycles(random.randrange(1500))
+    await bench.wait_cycles(20)
+    expected = check_spacing(bench, requests)
+    assert spacing_decides(expected, requests) >= 1
+    assert len(bench.events["step_done"]) == 10

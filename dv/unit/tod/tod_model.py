@@ -13,6 +13,7 @@ INC_DELAY = 31         # a new increment applies from index C + 31
 JOB_GAP = 20           # a tick less than 20 cycles after a taking tick takes nothing
 STEP_DELAY = 7         # a step shows in tod_time from index C + 7
 STEP_READY = 37        # a step applies at the first tick at or after request + 37
+STEP_GAP = 1024        # ... and at or after the last applied step + 1024
 INTERVAL_LEAD = 8      # an interval acked at a is pending for ticks at a + 8 on
 SLEW_LEAD = 8          # a slew or bound acked at a is pending for ticks at a + 8 on
 SLEW_FALL = 15        # tod_slewing falls at C + 15 + n for a slew taken at C
@@ -111,6 +112,7 @@ class TodModel:
         self.step_host = None          # dict
         self.step_loop = None
         self.step_ready_at = None
+        self.last_step = None          # tick of the last applied step
         self.shift_at = {}
         self.counts = {"step_done": [], "step_refused": [], "config_error": [], "interval_changed": [],
                        "ticks": []}
@@ -254,6 +256,9 @@ class TodModel:
             chosen = self.step_loop
         if chosen is None:
             return
+        if self.last_step is not None and n < self.last_step + STEP_GAP:
+            return
+        self.last_step = n
         if chosen is self.step_host:
             self.step_host = None
             if self.step_loop is not None:
