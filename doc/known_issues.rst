@@ -164,8 +164,10 @@ Limitations
   target that falls more than 2^15 s behind the time of day waits for the
   seconds to come round instead of being skipped. Only tens of thousands of
   remainder steps of nearly a second during one catch-up reach it.
-- Steps of the time of day must come at least 1,024 cycles apart, so that at
-  most two step generations meet in the reorder buffer.
+- The time of day applies a step no sooner than 1,024 cycles after the last
+  one, so that at most two step generations meet in the reorder buffer. A
+  step requested just after a remainder step can therefore apply one tick
+  later than its 37-cycle preparation alone would allow.
 - A corrected record in the first eight cycles after reset meets a
   watermark that is still filling, and the checker's arrival-span assertion
   fires. No record can reach the corrected bus that early through capture,
