@@ -26,7 +26,7 @@ offset name         access reset       applied  fields
 0x00C  GUARD        RW     64          tick     15:0 guard after a live record, in cycles
 0x010  STATUS       RO     0           --       0 gate active, 1 injection open,
                                                 12:8 channel of the last injection
-0x014  LAT_MAX      RO     0           --       23:0 ``lat_max``
+0x014  LAT_MAX      RO     0           --       23:0 ``lat_max``, largest announced latency
 0x020  SAMPLES      RW     0           at once  SAMPLE decisions
 0x024  COLLISIONS   RW     0           at once  COLLIDE decisions
 0x028  MISSING      RW     0           at once  MISSING decisions (and kind code 3)
@@ -45,7 +45,10 @@ base   name         access reset   applied  fields
 0x100  START        RW     0       tick     31:0 start of the live window, cycles after the tick
 0x180  LENGTH       RW     0       tick     31:0 length of the live window, cycles
 0x200  INIT         RW     0       at once  23:0 initial latency, fine units. A write loads the
-                                            estimate and clears the drift.
+                                            estimate and clears the drift. A value more
+                                            than 4 P_f above the channel's recent
+                                            latencies is put in use later (unit notes,
+                                            Latency rises).
 0x280  ESTIMATE     RO     0       --       31:0 estimate E, signed, fine units
 0x300  DRIFT        RO     0       --       31:0 drift V, signed, 2^-kb fine units per epoch
 0x380  LAT_USE      RO     0       --       23:0 latency in use, 31 range flag

@@ -39,11 +39,65 @@ L_use is the latency in use of a channel. It is always within 0 to 16 P_f,
 and its range flag is set when the tracker or a load produced a value outside
 that span, which was then clamped (see Tracker).
 
-``lat_max`` is the largest latency in use over all channels, not only the
-enabled ones, because every channel's records are corrected. In cycle c it is
-at least L_use of every channel in every cycle from c-6 to c-2. A record
-leaving in cycle c therefore never carries more than ``lat_max``. After a
-latency falls, ``lat_max`` follows within 18 cycles.
+``lat_max`` is the largest announced latency over all channels, not only the
+enabled ones, because every channel's records are corrected. A channel's
+announced latency is the last value written to its latency (see Latency
+rises). In cycle c ``lat_max`` is at least the announced latency of every
+channel in cycle c-6 and L_use of every channel in every cycle from c-6 to
+c-2. A record leaving in cycle c therefore never carries more than
+``lat_max``. After a latency falls, ``lat_max`` follows within 18 cycles.
+
+Latency rises
+-------------
+
+A write of a channel's latency (a host load of INIT or a tracker result) is
+announced in the cycle after it, and it is put in use either in that same
+cycle or later, so that the reorder buffer in ``skd_tsc`` never receives a
+record below its watermark. We write R = 4 N_CH + 50 (122 cycles in the large
+build, 74 in the small) and S = 4 P_f = 546132.
+
+- The unit counts rounds of R cycles from reset. For every channel it keeps
+  two floors, each the smallest announced latency of a round plus S: the
+  recent floor covers the round under way, the older floor the round before
+  it.
+- A write of value v is taken at once when v is at most both floors and the
+  channel had no write in the cycle before. A load is tested with its value
+  before the clamp. Otherwise v waits as the channel's pending latency,
+  and L_use keeps its value.
+- A pending latency is put in use in the first cycle in which it is at most
+  both floors and the channel had no write in the cycle before, with its
+  range flag. A later write replaces it. A rise therefore comes into use
+  R + 2 to 2 R + 1 cycles after it is announced.
+- A fall is always taken at once, because it is below the floors.
+
+The rule keeps L_use of every channel within S above the announced latencies
+of the last R cycles, and R covers every watermark bound that a record can
+meet without the record's latency:
+
+- A bound formed in cycle c pairs the floor of that cycle, which lies at or
+  before T(c-4), with ``lat_max`` of cycle c, which covers the announced
+  latencies of cycle c-6.
+- A record that enters this unit in cycle i has its strobe at most
+  4 N_CH + 28 cycles earlier: 4 N_CH + 5 in the merge, one to the stamp bus,
+  and up to 22 in ``skd_dnl``, because the flight limit of ``skd_tsc`` keeps
+  the stamp to corrected latency at or below 28 cycles and this unit takes
+  six of them. Its sampling edge C is three cycles before the strobe, so
+  C >= i - 4 N_CH - 31.
+- A bound formed in cycle c <= i - R + 5 has its floor at or before
+  T(i - R + 1), at least 18 cycles before C. The time of day advances by
+  more than 2 ns a cycle, so T(C) lies more than 16 P_f past that floor
+  (17 cycles suffice, and R keeps one spare), and the record is after the
+  bound whatever its latency.
+- A bound formed in a later cycle, up to the compare of the record, used a
+  ``lat_max`` that covers the announced latencies from i - R to i, which the
+  floors cover. The record's latency is at most S above them, and S is the
+  loopback gate term of the watermark margin (doc/units/tsc.rst, Watermark).
+
+The bound checker asserts the rule at the output: a record leaving in cycle o
+carries at most S above the smallest ``lat_max`` of cycles o - R + 1 to
+o - 2. Test ``rise_hold`` of ``make unit-lbk`` drives a record every cycle
+through rises within and beyond S, a fall that replaces a waiting rise and a
+rise back within S, and checks the cycle in which each value is first used.
 
 Injection schedule
 ------------------
@@ -184,15 +238,16 @@ Steps run one at a time. A SAMPLE waits in a one-entry buffer and goes first,
 then the coasts in order of channel number. A request raised in cycle y (the
 SAMPLE in d+5, a coast from a tick in t0+1, from a decision in d+1, from a
 passed-over calibrating channel in c+1) can start from y+1. A step that starts
-in cycle x writes its result at the end of cycle x+12, so its L_use is in use
-for records entering from x+13, and the next step can start in x+13.
+in cycle x writes its result at the end of cycle x+12, so its latency is
+announced, and if taken at once in use, for records entering from x+13 (see
+Latency rises). The next step can start in x+13.
 
 A write of INIT for a channel, with its request in cycle q, sets E to the
-written value, V to 0 and L_use and the flag as above, in use from q+2. A
-tracker result due in the same cycle waits one cycle. A step of the same
-channel that is running in cycle q+1, or starts in it, is discarded. Channels
-outside the enable mask get no steps, so their latency in use stays at the
-loaded value.
+written value, V to 0 and the announced latency and its flag as above, from
+q+2. If it is taken at once, L_use takes them in q+2 as well. A tracker
+result due in the same cycle waits one cycle. A step of the same channel that
+is running in cycle q+1, or starts in it, is discarded. Channels outside the
+enable mask get no steps, so their latency stays at the loaded value.
 
 Measured tracking
 -----------------
@@ -204,6 +259,8 @@ and the interpolator's bins vary by +/-50% around 8.14 ps with an ideal
 code-density table, so the quantization error follows the dithered code. The
 residual is L_use less the true latency, sampled eight times per epoch, from
 the first epoch on, with the estimate loaded with the true starting latency.
+That load is made two rounds before the loop starts, because it lies more
+than 4 P_f above the latency after reset (see Latency rises).
 
 =========== ================= ================== ========================
 gains       residual, large   residual, small    target
@@ -241,3 +298,7 @@ Limitations
   ``skd_tsc``. GUARD should include that margin.
 - The epoch cycle count saturates at 2^32 - 1 cycles, far beyond the longest
   interval of one second.
+- A pending rise waits while the channel's announced latency keeps moving by
+  more than S within two rounds, for example under host loads of alternating
+  values. A channel's tracker results come about once an epoch, and the
+  shortest interval (10 us) spans at least 39 rounds.

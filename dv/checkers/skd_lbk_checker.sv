@@ -26,6 +26,8 @@ module skd_lbk_checker #(
 );
 
   localparam logic [23:0] LAT_SPAN = 24'd2184528;
+  localparam logic [24:0] RISE_SLACK = 25'd546132;
+  localparam int RISE_HOLD = 4 * N_CH + 50;
 
   // RESET
   a_quiet_in_reset :
@@ -76,6 +78,38 @@ module skd_lbk_checker #(
         m_corr_valid && m_corr_latency != LAT_SPAN && m_corr_latency != '0 |-> !m_corr_lat_range);
   a_lat_max_bound :
   assert property (@(posedge clk) disable iff (rst) m_corr_valid |-> m_corr_latency <= lat_max);
+
+  // RISES HELD FOR THE WATERMARK
+  // A record leaving in cycle o carries at most the smallest lat_max of the
+  // cycles o - RISE_HOLD + 1 to o - 2, plus the slack of the bound's margin.
+  logic [23:0] lat_max_history[RISE_HOLD];
+  int          history_fill;
+  logic [23:0] hold_lat_max;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      history_fill <= 0;
+    end else if (history_fill < RISE_HOLD) begin
+      history_fill <= history_fill + 1;
+    end
+    lat_max_history[0] <= lat_max;
+    for (int age = 1; age < RISE_HOLD; age++) begin
+      lat_max_history[age] <= lat_max_history[age-1];
+    end
+  end
+
+  always_comb begin
+    hold_lat_max = lat_max_history[1];
+    for (int age = 2; age < RISE_HOLD - 1; age++) begin
+      if (lat_max_history[age] < hold_lat_max) hold_lat_max = lat_max_history[age];
+    end
+  end
+
+  a_rise_held :
+  assert property (
+      @(posedge clk) disable iff (rst)
+      m_corr_valid && history_fill == RISE_HOLD
+      |-> {1'b0, m_corr_latency} <= {1'b0, hold_lat_max} + RISE_SLACK);
 
   // HOST REGISTERS
   a_ack_two_cycles :

@@ -110,6 +110,7 @@ module skd_lbk #(
   wire [   N_CH*32-1:0] drift_flat;
   wire [N_CH*LAT_W-1:0] lat_use_flat;
   wire [      N_CH-1:0] lat_range_flat;
+  wire [N_CH*LAT_W-1:0] lat_announce_flat;
   wire                  gate_valid;
   wire                  open;
   wire [ `SKD_CH_W-1:0] open_channel;
@@ -171,23 +172,24 @@ module skd_lbk #(
   skd_lbk_track #(
       .N_CH(N_CH)
   ) u_track (
-      .clk             (clk),
-      .rst             (rst),
-      .gain_alpha_shift(gain_alpha_shift),
-      .gain_beta_shift (gain_beta_shift),
-      .load_valid      (load_valid),
-      .load_channel    (load_channel),
-      .load_value      (load_value),
-      .sample_valid    (sample_valid),
-      .sample_channel  (sample_channel),
-      .sample_value    (sample_value),
-      .coast_set       (coast_set),
-      .estimate_flat   (estimate_flat),
-      .drift_flat      (drift_flat),
-      .lat_use_flat    (lat_use_flat),
-      .lat_range_flat  (lat_range_flat),
-      .lat_write       (lat_write),
-      .lat_write_value (lat_write_value)
+      .clk              (clk),
+      .rst              (rst),
+      .gain_alpha_shift (gain_alpha_shift),
+      .gain_beta_shift  (gain_beta_shift),
+      .load_valid       (load_valid),
+      .load_channel     (load_channel),
+      .load_value       (load_value),
+      .sample_valid     (sample_valid),
+      .sample_channel   (sample_channel),
+      .sample_value     (sample_value),
+      .coast_set        (coast_set),
+      .estimate_flat    (estimate_flat),
+      .drift_flat       (drift_flat),
+      .lat_use_flat     (lat_use_flat),
+      .lat_range_flat   (lat_range_flat),
+      .lat_announce_flat(lat_announce_flat),
+      .lat_write        (lat_write),
+      .lat_write_value  (lat_write_value)
   );
 
   // RECORD PATH
@@ -201,37 +203,38 @@ module skd_lbk #(
   skd_lbk_corr #(
       .N_CH(N_CH)
   ) u_corr (
-      .clk             (clk),
-      .rst             (rst),
-      .accept          (accept),
-      .s_fine_valid    (s_fine_valid),
-      .s_fine_channel  (s_fine_channel),
-      .s_fine_code     (s_fine_code),
-      .s_fine_cal      (s_fine_cal),
-      .s_fine_coarse   (s_fine_coarse),
-      .s_fine_time     (s_fine_time),
-      .s_fine_fine     (s_fine_fine),
-      .s_fine_uncal    (s_fine_uncal),
-      .m_corr_valid    (corr_valid),
-      .m_corr_channel  (corr_channel),
-      .m_corr_code     (m_corr_code),
-      .m_corr_cal      (corr_cal),
-      .m_corr_coarse   (m_corr_coarse),
-      .m_corr_time     (m_corr_time),
-      .m_corr_fine     (m_corr_fine),
-      .m_corr_latency  (m_corr_latency),
-      .m_corr_uncal    (m_corr_uncal),
-      .m_corr_gate     (corr_gate),
-      .m_corr_lat_range(m_corr_lat_range),
-      .lat_use_flat    (lat_use_flat),
-      .lat_range_flat  (lat_range_flat),
-      .lat_write       (lat_write),
-      .lat_write_value (lat_write_value),
-      .lat_max         (lat_max),
-      .gate_valid      (gate_valid),
-      .gate_channel    (open_channel),
-      .gate_low        (gate_low),
-      .gate_high       (gate_high)
+      .clk              (clk),
+      .rst              (rst),
+      .accept           (accept),
+      .s_fine_valid     (s_fine_valid),
+      .s_fine_channel   (s_fine_channel),
+      .s_fine_code      (s_fine_code),
+      .s_fine_cal       (s_fine_cal),
+      .s_fine_coarse    (s_fine_coarse),
+      .s_fine_time      (s_fine_time),
+      .s_fine_fine      (s_fine_fine),
+      .s_fine_uncal     (s_fine_uncal),
+      .m_corr_valid     (corr_valid),
+      .m_corr_channel   (corr_channel),
+      .m_corr_code      (m_corr_code),
+      .m_corr_cal       (corr_cal),
+      .m_corr_coarse    (m_corr_coarse),
+      .m_corr_time      (m_corr_time),
+      .m_corr_fine      (m_corr_fine),
+      .m_corr_latency   (m_corr_latency),
+      .m_corr_uncal     (m_corr_uncal),
+      .m_corr_gate      (corr_gate),
+      .m_corr_lat_range (m_corr_lat_range),
+      .lat_use_flat     (lat_use_flat),
+      .lat_range_flat   (lat_range_flat),
+      .lat_announce_flat(lat_announce_flat),
+      .lat_write        (lat_write),
+      .lat_write_value  (lat_write_value),
+      .lat_max          (lat_max),
+      .gate_valid       (gate_valid),
+      .gate_channel     (open_channel),
+      .gate_low         (gate_low),
+      .gate_high        (gate_high)
   );
 
   assign m_corr_valid   = corr_valid && !rst;

@@ -34,6 +34,7 @@ module skd_lbk_corr #(
     // LATENCY TABLE AND ITS WRITES
     input  wire [N_CH*`SKD_LAT_W-1:0] lat_use_flat,
     input  wire [           N_CH-1:0] lat_range_flat,
+    input  wire [N_CH*`SKD_LAT_W-1:0] lat_announce_flat,
     input  wire                       lat_write,
     input  wire [     `SKD_LAT_W-1:0] lat_write_value,
     output reg  [     `SKD_LAT_W-1:0] lat_max,
@@ -237,9 +238,10 @@ module skd_lbk_corr #(
   end
 
   // LARGEST LATENCY IN USE
-  // A pipelined maximum tree over every channel lags the table by its depth,
-  // so a newly written latency is also held in a bump register, which keeps
-  // lat_max from ever falling below a latency that records may still carry.
+  // A pipelined maximum tree over the announced latencies lags them by its
+  // depth, so a latency put in use at once is also held in a bump register,
+  // which keeps lat_max from ever falling below a latency that records may
+  // still carry.
   wire [LAT_W-1:0] leaf           [0:TREE_LEAVES-1];
   reg  [LAT_W-1:0] node_reg       [ 0:TREE_NODES-1];
   reg  [LAT_W-1:0] bump_reg;
@@ -254,7 +256,7 @@ module skd_lbk_corr #(
   generate
     for (leaf_index = 0; leaf_index < TREE_LEAVES; leaf_index = leaf_index + 1) begin : g_leaf
       if (leaf_index < N_CH) begin : g_used
-        assign leaf[leaf_index] = lat_use_flat[leaf_index*LAT_W+:LAT_W];
+        assign leaf[leaf_index] = lat_announce_flat[leaf_index*LAT_W+:LAT_W];
       end else begin : g_unused
         assign leaf[leaf_index] = {LAT_W{1'b0}};
       end

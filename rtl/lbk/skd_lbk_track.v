@@ -27,6 +27,7 @@ module skd_lbk_track #(
     output wire [        N_CH*32-1:0] drift_flat,
     output wire [N_CH*`SKD_LAT_W-1:0] lat_use_flat,
     output wire [           N_CH-1:0] lat_range_flat,
+    output wire [N_CH*`SKD_LAT_W-1:0] lat_announce_flat,
     output reg                        lat_write,
     output reg  [     `SKD_LAT_W-1:0] lat_write_value
 );
@@ -43,6 +44,18 @@ module skd_lbk_track #(
   localparam [WIDE_W-1:0] LAT_SPAN_WIDE = {{(WIDE_W - LAT_W) {1'b0}}, LAT_SPAN};
   localparam signed [WIDE_W-1:0] WORD_MAX = 34'sh0_7FFF_FFFF;
   localparam signed [WIDE_W-1:0] WORD_MIN = -34'sh0_8000_0000;
+
+  // A record can reach the lookup up to 4 N_CH + 28 cycles after its strobe
+  // (merge backlog, stamp, and the fine and latency stages within the
+  // flight limit of skd_tsc). Watermark bounds formed more than that plus 21
+  // cycles before a lookup lie at least 16 periods of time of day behind the
+  // record, so only lat_max of the last RISE_HOLD cycles matters to it. The
+  // hold keeps one cycle more.
+  localparam integer STROBE_TO_LOOKUP = 4 * N_CH + 28;
+  localparam integer RISE_HOLD = STROBE_TO_LOOKUP + 22;
+  localparam ROUND_W = $clog2(RISE_HOLD);
+  localparam [ROUND_W-1:0] ROUND_LAST = RISE_HOLD[ROUND_W-1:0] - 1'b1;
+  localparam [LAT_W:0] RISE_SLACK = 25'd546132;  // 4 coarse periods of the bound's margin
 
   // STEPS OF ONE TRACKER OPERATION
   // The adder runs in every cycle. Steps 2, 4, 7, 8 and 10 are its adds, and
@@ -310,12 +323,95 @@ module skd_lbk_track #(
   // TABLE WRITES
   // A host load wins over a tracker write in the same cycle, and a load to
   // the channel of a running operation discards that operation's result.
+  // Every write is announced to lat_max at once. It is put in use at once,
+  // or later, when it lies at most RISE_SLACK above the smallest latency
+  // announced for the channel over the last one to two rounds of RISE_HOLD
+  // cycles.
+  wire                load_write;
+  wire                track_write;
+  wire                write_any;
   wire                load_range;
   wire    [LAT_W-1:0] load_lat;
+  wire    [ CH_W-1:0] write_channel;
+  wire    [LAT_W-1:0] write_lat;
+  wire                write_range;
+  wire    [LAT_W-1:0] write_test;
+  reg     [LAT_W-1:0] load_recent;
+  reg     [LAT_W-1:0] load_older;
+  reg     [LAT_W-1:0] track_recent;
+  reg     [LAT_W-1:0] track_older;
+  wire                load_at_once;
+  wire                track_at_once;
+  wire                write_at_once;
+  integer             floor_index;
   integer             index;
 
+  assign load_write = load_valid && load_channel < CH_COUNT;
+  assign track_write = write_back && !op_killed_reg;
+  assign write_any = load_write || track_write;
   assign load_range = load_value > LAT_SPAN;
-  assign load_lat   = load_range ? LAT_SPAN : load_value;
+  assign load_lat = load_range ? LAT_SPAN : load_value;
+  assign write_channel = load_write ? load_channel : op_channel_reg;
+  assign write_lat = load_write ? load_lat : new_lat_reg;
+  assign write_range = load_write ? load_range : new_range_reg;
+
+  // A load is tested before its clamp. A clamped load that fails the test
+  // only waits longer.
+  assign write_test = load_write ? load_value : new_lat_reg;
+
+  // ANNOUNCED LATENCIES AND THEIR FLOORS
+  // Each floor holds the smallest announced latency of a round plus
+  // RISE_SLACK. A write is folded into the recent floor one cycle later, so
+  // the channel makes no decision in that cycle.
+  reg  [  LAT_W-1:0] announce_reg       [0:N_CH-1];
+  reg  [   N_CH-1:0] announce_range_reg;
+  reg  [   N_CH-1:0] pending_reg;
+  reg  [  LAT_W-1:0] recent_reg         [0:N_CH-1];
+  reg  [  LAT_W-1:0] older_reg          [0:N_CH-1];
+  reg  [ROUND_W-1:0] round_reg;
+  reg                last_write_reg;
+  reg  [   CH_W-1:0] last_channel_reg;
+  reg  [    LAT_W:0] last_floor_reg;
+  wire               round_end;
+  wire [  LAT_W-1:0] folded             [0:N_CH-1];
+  wire [   N_CH-1:0] settled;
+
+  assign round_end = round_reg == ROUND_LAST;
+
+  generate
+    for (channel = 0; channel < N_CH; channel = channel + 1) begin : g_announce
+      wire written_last = last_write_reg && last_channel_reg == channel;
+
+      assign lat_announce_flat[channel*LAT_W+:LAT_W] = announce_reg[channel];
+      assign folded[channel] = (written_last && last_floor_reg < {1'b0, recent_reg[channel]}) ?
+          last_floor_reg[LAT_W-1:0] : recent_reg[channel];
+      assign settled[channel] = !written_last && announce_reg[channel] <= recent_reg[channel] &&
+          announce_reg[channel] <= older_reg[channel];
+    end
+  endgenerate
+
+  always @* begin
+    load_recent  = {LAT_W{1'b0}};
+    load_older   = {LAT_W{1'b0}};
+    track_recent = {LAT_W{1'b0}};
+    track_older  = {LAT_W{1'b0}};
+    for (floor_index = 0; floor_index < N_CH; floor_index = floor_index + 1) begin
+      load_recent = load_recent |
+          (recent_reg[floor_index] & {LAT_W{load_channel == floor_index[CH_W-1:0]}});
+      load_older = load_older |
+          (older_reg[floor_index] & {LAT_W{load_channel == floor_index[CH_W-1:0]}});
+      track_recent = track_recent |
+          (recent_reg[floor_index] & {LAT_W{op_channel_reg == floor_index[CH_W-1:0]}});
+      track_older = track_older |
+          (older_reg[floor_index] & {LAT_W{op_channel_reg == floor_index[CH_W-1:0]}});
+    end
+  end
+
+  assign load_at_once = load_value <= load_recent && load_value <= load_older &&
+      !(last_write_reg && last_channel_reg == load_channel);
+  assign track_at_once = new_lat_reg <= track_recent && new_lat_reg <= track_older &&
+      !(last_write_reg && last_channel_reg == op_channel_reg);
+  assign write_at_once = load_write ? load_at_once : track_at_once;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -323,26 +419,56 @@ module skd_lbk_track #(
         estimate_reg[index] <= {WORD_W{1'b0}};
         drift_reg[index]    <= {WORD_W{1'b0}};
         lat_use_reg[index]  <= {LAT_W{1'b0}};
+        announce_reg[index] <= {LAT_W{1'b0}};
+        recent_reg[index]   <= RISE_SLACK[LAT_W-1:0];
+        older_reg[index]    <= RISE_SLACK[LAT_W-1:0];
       end
-      lat_range_reg   <= {N_CH{1'b0}};
-      lat_write       <= 1'b0;
-      lat_write_value <= {LAT_W{1'b0}};
+      lat_range_reg      <= {N_CH{1'b0}};
+      announce_range_reg <= {N_CH{1'b0}};
+      pending_reg        <= {N_CH{1'b0}};
+      round_reg          <= {ROUND_W{1'b0}};
+      last_write_reg     <= 1'b0;
+      last_channel_reg   <= {CH_W{1'b0}};
+      last_floor_reg     <= {(LAT_W + 1) {1'b0}};
+      lat_write          <= 1'b0;
+      lat_write_value    <= {LAT_W{1'b0}};
     end else begin
-      lat_write <= 1'b0;
-      if (load_valid && load_channel < CH_COUNT) begin
-        estimate_reg[load_channel[SEL_W-1:0]]  <= {{(WORD_W - LAT_W) {1'b0}}, load_value};
-        drift_reg[load_channel[SEL_W-1:0]]     <= {WORD_W{1'b0}};
-        lat_use_reg[load_channel[SEL_W-1:0]]   <= load_lat;
-        lat_range_reg[load_channel[SEL_W-1:0]] <= load_range;
-        lat_write                              <= 1'b1;
-        lat_write_value                        <= load_lat;
-      end else if (write_back && !op_killed_reg) begin
-        estimate_reg[op_channel_reg[SEL_W-1:0]]  <= new_estimate_reg;
-        drift_reg[op_channel_reg[SEL_W-1:0]]     <= new_drift_reg;
-        lat_use_reg[op_channel_reg[SEL_W-1:0]]   <= new_lat_reg;
-        lat_range_reg[op_channel_reg[SEL_W-1:0]] <= new_range_reg;
-        lat_write                                <= 1'b1;
-        lat_write_value                          <= new_lat_reg;
+      lat_write        <= write_any && write_at_once;
+      lat_write_value  <= write_lat;
+      last_write_reg   <= write_any;
+      last_channel_reg <= write_channel;
+      last_floor_reg   <= {1'b0, write_test} + RISE_SLACK;
+      round_reg        <= round_end ? {ROUND_W{1'b0}} : round_reg + 1'b1;
+
+      if (load_write) begin
+        estimate_reg[load_channel[SEL_W-1:0]] <= {{(WORD_W - LAT_W) {1'b0}}, load_value};
+        drift_reg[load_channel[SEL_W-1:0]]    <= {WORD_W{1'b0}};
+      end else if (track_write) begin
+        estimate_reg[op_channel_reg[SEL_W-1:0]] <= new_estimate_reg;
+        drift_reg[op_channel_reg[SEL_W-1:0]]    <= new_drift_reg;
+      end
+
+      for (index = 0; index < N_CH; index = index + 1) begin
+        if (write_any && write_channel == index[CH_W-1:0]) begin
+          announce_reg[index]       <= write_lat;
+          announce_range_reg[index] <= write_range;
+          pending_reg[index]        <= !write_at_once;
+          if (write_at_once) begin
+            lat_use_reg[index]   <= write_lat;
+            lat_range_reg[index] <= write_range;
+          end
+        end else if (pending_reg[index] && settled[index]) begin
+          lat_use_reg[index]   <= announce_reg[index];
+          lat_range_reg[index] <= announce_range_reg[index];
+          pending_reg[index]   <= 1'b0;
+        end
+
+        if (round_end) begin
+          older_reg[index]  <= folded[index];
+          recent_reg[index] <= announce_reg[index] + RISE_SLACK[LAT_W-1:0];
+        end else begin
+          recent_reg[index] <= folded[index];
+        end
       end
     end
   end

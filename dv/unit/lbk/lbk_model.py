@@ -16,6 +16,7 @@ B_CALC_CYCLES = 18
 TRACK_CYCLES = 12
 CORR_LATENCY = 6
 GATE_DELAY = 4
+RISE_SLACK = 4 * P_F
 
 SAMPLE, COLLIDE, MISSING = 0, 1, 2
 
@@ -80,6 +81,7 @@ class LbkModel:
         self.n_in = n_in
         self.n_ch = n_in + 2
         self.ch_b = n_in + 1
+        self.rise_hold = 4 * self.n_ch + 50
         self.cycle = 0
         self.prev_rst = 1
         self.reset()
@@ -107,6 +109,15 @@ class LbkModel:
         self.drift = [0] * n
         self.lat_use = [0] * n
         self.lat_range = [False] * n
+        # latency writes: announced at once, in use once within the slack of
+        # the smallest latency announced over the last rounds
+        self.announce = [0] * n
+        self.announce_range = [False] * n
+        self.rise_pending = [False] * n
+        self.recent = [RISE_SLACK] * n      # floors of the current and the last round
+        self.older = [RISE_SLACK] * n
+        self.round = 0
+        self.last_write = None              # (channel, written latency plus the slack)
         # record path
         self.records = deque()  # (output cycle, fields)
         self.gate_history = {}
@@ -172,6 +183,7 @@ class LbkModel:
         out["gate_active"] = int(self.gate_valid)
         out["gate_end_time"] = self.gate_high if self.gate_valid else None
         out["lat_use"] = list(self.lat_use)
+        out["lat_announce"] = list(self.announce)
         return out
 
     def advance(self, c, inp, accept):
@@ -181,6 +193,7 @@ class LbkModel:
         self.phase_now = self.phase
         self.phase_known_now = self.phase_known
         self.load = None
+        self.track_write = None
         self.load_now = None
         self.clear_now = None
         snapshot = None
@@ -212,12 +225,18 @@ class LbkModel:
         self.advance_counters(c)
 
         # writes at the edge that ends this cycle
+        write = None
         if self.load is not None:
             index, value = self.load
             self.estimate[index] = value
             self.drift[index] = 0
-            self.lat_use[index] = min(value, LAT_SPAN)
-            self.lat_range[index] = value > LAT_SPAN
+            write = (index, min(value, LAT_SPAN), value > LAT_SPAN, value)
+        elif self.track_write is not None:
+            index, estimate, drift, lat, rng = self.track_write
+            self.estimate[index] = estimate
+            self.drift[index] = drift
+            write = (index, lat, rng, lat)
+        self.advance_latency(write)
         if live_now is not None:
             self.last_live[live_now] = c
             self.guard_at_record[live_now] = self.guard
@@ -365,8 +384,7 @@ class LbkModel:
                 op["write"] = c + 1
             else:
                 if not op["killed"]:
-                    ch = op["channel"]
-                    self.estimate[ch], self.drift[ch], self.lat_use[ch], self.lat_range[ch] = op["result"]
+                    self.track_write = (op["channel"],) + tuple(op["result"])
                 self.op = None
             return
         if op is not None:
@@ -385,6 +403,41 @@ class LbkModel:
         result = tracker_step(self.estimate[ch], self.drift[ch], value, alpha, beta)
         self.op = {"channel": ch, "write": c + TRACK_CYCLES, "result": result,
                    "killed": self.load_now == c and self.load_channel == ch}
+
+    def advance_latency(self, write):
+        """Announced latency, latency in use and floors at the end of a cycle."""
+        last = self.last_write
+        folded = list(self.recent)
+        settled = [True] * self.n_ch
+        if last is not None:
+            ch, floor = last
+            folded[ch] = min(folded[ch], floor)
+            settled[ch] = False
+        written = None
+        if write is not None:
+            written, lat, rng, test = write
+            at_once = settled[written] and test <= self.recent[written] and test <= self.older[written]
+        for ch in range(self.n_ch):
+            announced = self.announce[ch]
+            if ch == written:
+                self.announce[ch] = lat
+                self.announce_range[ch] = rng
+                self.rise_pending[ch] = not at_once
+                if at_once:
+                    self.lat_use[ch] = lat
+                    self.lat_range[ch] = rng
+            elif (self.rise_pending[ch] and settled[ch] and announced <= self.recent[ch]
+                  and announced <= self.older[ch]):
+                self.lat_use[ch] = announced
+                self.lat_range[ch] = self.announce_range[ch]
+                self.rise_pending[ch] = False
+            if self.round == self.rise_hold - 1:
+                self.older[ch] = folded[ch]
+                self.recent[ch] = announced + RISE_SLACK
+            else:
+                self.recent[ch] = folded[ch]
+        self.round = 0 if self.round == self.rise_hold - 1 else self.round + 1
+        self.last_write = None if write is None else (written, test + RISE_SLACK)
 
     def advance_counters(self, c):
         keep = deque()

@@ -80,6 +80,11 @@ class Bench:
         self.tick_cycles = []
         self.bedge_records = []
         self.lat_trace = []
+        self.announce_trace = []
+        self.lat_max_trace = []
+        self.corr_log = []
+        self.lat_max_at = {}
+        self.ack_cycles = []
 
     # TIME BASE
     def tod_fine(self, coarse):
@@ -178,6 +183,8 @@ class Bench:
             if inp["rst"]:
                 self.reg_busy = False
                 self.lat_trace = []
+                self.announce_trace = []
+                self.lat_max_trace = []
                 # a pulse in the first reset cycle gets no decision
                 self.open_pulse = None
             self.prev_rst = inp["rst"]
@@ -205,22 +212,36 @@ class Bench:
         record = expected["m_corr"]
         assert valid == int(record is not None), f"cycle {c}: m_corr_valid {valid}"
         lat_max = int(dut.lat_max.value)
+        self.lat_max_at[c] = lat_max
         if record is not None:
             self.corr_seen += 1
+            self.corr_log.append((c, int(dut.m_corr_channel.value), int(dut.m_corr_latency.value)))
             for field in CORR_FIELDS:
                 got = int(getattr(dut, "m_corr_" + field).value)
                 assert got == record[field], f"cycle {c}: m_corr_{field} {got:#x}, expected {record[field]:#x}"
             assert lat_max >= record["latency"], f"cycle {c}: lat_max below a record latency"
+            # lat_max of every cycle from o - D + 1 to o - 2 allowed for the
+            # latency less the slack of the bound's margin
+            if len(self.lat_max_trace) >= self.model.rise_hold - 1:
+                window = self.lat_max_trace[-(self.model.rise_hold - 1):-1]
+                assert record["latency"] <= min(window) + lm.RISE_SLACK, \
+                    f"cycle {c}: latency {record['latency']} above the bounds of the hold"
             if record["gate"]:
                 self.tagged.append(record)
             elif not record["cal"]:
                 self.live_cycles.setdefault(record["channel"], []).append(c)
-        # lat_max follows the latencies in use six cycles back, and a rise at once
+        # lat_max follows the latencies in use and announced six cycles back
+        self.lat_max_trace.append(lat_max)
+        if len(self.lat_max_trace) > self.model.rise_hold:
+            self.lat_max_trace.pop(0)
         self.lat_trace.append(max(expected["lat_use"]))
+        self.announce_trace.append(max(expected["lat_announce"]))
         if len(self.lat_trace) > 40:
             self.lat_trace.pop(0)
+            self.announce_trace.pop(0)
             assert lat_max >= self.lat_trace[-7], f"cycle {c}: lat_max {lat_max} below the latencies in use"
-            assert lat_max <= max(self.lat_trace), f"cycle {c}: lat_max {lat_max} above every latency"
+            assert lat_max >= self.announce_trace[-7], f"cycle {c}: lat_max {lat_max} below an announced latency"
+            assert lat_max <= max(self.announce_trace), f"cycle {c}: lat_max {lat_max} above every latency"
         ack = int(dut.s_reg_ack.value)
         assert ack == int(expected["ack"] is not None), f"cycle {c}: s_reg_ack {ack}"
         if ack:
@@ -232,6 +253,7 @@ class Bench:
                 value = got
             assert got == value, f"cycle {c}: s_reg_rdata {got:#x}, expected {value:#x}"
             self.reg_results.append((got, got_err))
+            self.ack_cycles.append(c)
             self.reg_busy = False
         self.reorder_stand_in(c)
 
@@ -505,6 +527,12 @@ async def tracking_run(dut, alpha_shift, beta_shift, seed):
     bench.interpolator = Interpolator(bench.np_rng, 0.5)
     bench.jitter_ps = 3.0
     epoch = 120
+    # A load more than four periods above the latencies of the last rounds
+    # waits up to two rounds, so the starting latency is loaded before the
+    # loop runs.
+    bench.write(lm.INIT, 4 * lm.P_F)
+    await bench.settle()
+    await bench.run(2 * (4 * bench.n_ch + 50))
     setup_loop(bench, [0], epoch, path=2 * lm.P_F)
     bench.bedge_delay = None
     bench.decide_delay = 55
@@ -618,3 +646,52 @@ async def gate_second_boundary(dut):
     await bench.run(200)
     kinds = [kind for _, _, kind, _ in bench.decided[-8:]]
     assert kinds == [lm.SAMPLE] * 8, kinds
+
+
+@cocotb.test()
+async def rise_hold(dut):
+    """Loads on a channel with a record every cycle: rises within the slack
+    of the smallest recent latency are in use at once, larger ones one to
+    two rounds later, and a load in between replaces the waiting one."""
+    bench = await start(dut, seed=19)
+    channel = 1
+    hold = 4 * bench.n_ch + 50
+
+    def feed(cycles):
+        for cycle in range(bench.cycle + 2, bench.cycle + 2 + cycles):
+            bench.add_record(cycle, channel, cycle - 12, bench.rng.randrange(lm.P_F + 1))
+
+    async def load(value, wait):
+        feed(wait + 20)
+        bench.write(lm.INIT + 4 * channel, value)
+        await bench.settle()
+        ack = bench.ack_cycles[-1]
+        await bench.run(wait)
+        return ack
+
+    def first_with(latency, after):
+        return next((c for c, ch, lat in bench.corr_log
+                     if ch == channel and c >= after and lat == latency), None)
+
+    # A write is in use for records entering two cycles after its request,
+    # so they leave six cycles after the acknowledge. A held rise is in use
+    # after the second round end that follows its write.
+    await bench.run(2 * hold + 10)
+    ack = await load(2 * lm.P_F, 30)
+    assert first_with(2 * lm.P_F, ack) == ack + 6, "rise within the slack not at once"
+    ack = await load(6 * lm.P_F, 30)
+    assert first_with(6 * lm.P_F, ack) is None, "rise past the slack in use at once"
+    assert bench.lat_max_at[ack + 6] >= 6 * lm.P_F, "rise not announced to lat_max"
+    ack = await load(lm.P_F, 2 * hold + 20)
+    assert first_with(lm.P_F, ack) == ack + 6, "fall not at once"
+    assert first_with(6 * lm.P_F, 0) is None, "replaced rise still put in use"
+
+    ack = await load(lm.LAT_SPAN, 2 * hold + 20)
+    used = first_with(lm.LAT_SPAN, ack)
+    assert used is not None and ack + hold + 8 <= used <= ack + 2 * hold + 7, \
+        f"held rise in use {used - ack if used else None} cycles after the acknowledge"
+    assert all(bench.lat_max_at[c] >= lm.LAT_SPAN for c in range(ack + 6, used + 8))
+    ack = await load(lm.LAT_SPAN - 3 * lm.P_F, 40)
+    ack = await load(lm.LAT_SPAN, 40)
+    assert first_with(lm.LAT_SPAN, ack) == ack + 6, "rise back within the slack not at once"
+    assert bench.corr_seen > 3 * hold
