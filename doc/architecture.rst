@@ -75,11 +75,12 @@ stay comparable only while they lie within the buffer's span. Two rules keep
 the order across events that move the time of day or a latency:
 
 - The watermark never moves back. It keeps its largest value when
-  ``lat_max`` rises. A record that arrives below the watermark is released at
-  once in arrival order and counted as LATE. The tracker moves a latency by
-  far less than the watermark's margin per epoch, so only a host load of a
-  latency can do this, and the host loads a channel's latency while the
-  channel is disabled.
+  ``lat_max`` rises. ``skd_lbk`` announces every latency write to ``lat_max``
+  at once, and it puts a rise of more than 4 P_f over the channel's recent
+  latencies in use only once no watermark bound formed without it can still
+  meet a record that it corrects. No record then arrives below the
+  watermark. One that does (a fault upstream) is released at once in
+  arrival order and counted as LATE.
 - A forward step of the time of day is applied at a tick, and every record
   whose coarse count is at or after the step's cycle carries the next step
   generation. A record of a newer generation is ordered after every record

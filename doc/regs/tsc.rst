@@ -38,7 +38,7 @@ Status bits
 
 Each bit sets on its event and clears when a 1 is written to it. An event
 in the cycle of the write sets the bit again. None of them sets in correct
-operation, except LATE after a latency load on an enabled channel.
+operation. Each marks a fault upstream or a broken arrival contract.
 
 ======== ============ =====================================================
 bit      name         event

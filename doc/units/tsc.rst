@@ -123,9 +123,14 @@ A corrected time is at least T(C) - P_f - latency, so the bound is
     B = floor - P_f - 4 P_f - lat_max
 
 where the 4 P_f term is the largest loopback gate, in the floor's
-generation. The watermark W takes B when B lies at or after W, and keeps its
-value otherwise, so it never moves back. A rise of ``lat_max`` therefore
-holds W until the bound catches up. W lags the floor by three cycles (one
+generation. The bound itself needs only the P_f term, because a record in a
+gate is bounded like any other. ``skd_lbk`` uses the 4 P_f term as slack: it
+puts a latency in use only while it lies at most 4 P_f above the latencies
+it announced to ``lat_max`` over the bounds that the record can meet
+(doc/units/lbk.rst, Latency rises), so no record arrives before W. The
+watermark W takes B when B lies at or after W, and keeps its value
+otherwise, so it never moves back. A rise of ``lat_max`` therefore holds W
+until the bound catches up. W lags the floor by three cycles (one
 subtraction or compare per stage), which only holds records longer. In the
 first eight cycles after reset W takes B unconditionally while the pipeline
 fills.
@@ -179,9 +184,9 @@ leaves per cycle at most.
 - If a record ever arrives at a full buffer, the head leaves at once and
   the sticky ``OVERFLOW`` bit sets. Nothing is lost, but order may break.
   This must never happen, and the checker asserts it.
-- A late record sets the sticky ``LATE`` bit. It comes from a host load
-  that raises a latency while the channel is enabled, or from a fault
-  upstream. Nothing is lost.
+- A late record sets the sticky ``LATE`` bit. It comes only from a
+  corrected bus that breaks the arrival contract (a fault upstream).
+  Nothing is lost.
 - Corrected records are compared with W one cycle after ``s_corr_valid``,
   placed in the buffer one cycle later and enter the cells one cycle after
   that. The unit ignores them in reset and in the cycle after it.
@@ -286,14 +291,13 @@ counts, the write wins.
 Limitations
 -----------
 
-- ``lat_max`` enters the bound with a delay, and W holds when it rises. A
-  rise of more than 4 P_f while records of the channel are in flight makes
-  them LATE (released at once, out of time order against records still
-  held). Large latency loads should be made while the channel is disabled.
 - The in-flight FIFO holds 32 records from the merge until the record is
-  placed in the buffer, so the stamp to corrected latency of ``skd_dnl`` and
-  ``skd_lbk`` together must stay below 30 cycles (checked by assertion and by
-  the ``FLIGHT`` status bit).
+  placed in the buffer. It takes no record in a cycle in which it is full,
+  even while one leaves, so with a record every cycle the stamp to corrected
+  latency of ``skd_dnl`` and ``skd_lbk`` together must be at most 28 cycles
+  (checked by assertion and by the ``FLIGHT`` status bit). Test
+  ``latency_rise`` runs at 28 cycles. A run of it at 29 cycles overflowed
+  the FIFO in the large build.
 
 Verification
 ------------
@@ -308,14 +312,21 @@ predicts merge order and timing, drops, stream contents, routing, decisions
 and B's epoch records. The stream is checked for non-decreasing time.
 Test ``step_in_flight`` applies two steps of whole seconds and a remainder
 (each moving the key back by more than 2^15 ns) with records of every
-channel in flight, and test ``latency_rise`` raises one channel's latency by
-16 periods with records in flight and checks that W holds, that LATE is set
-and that nothing is lost. Test ``hold_end_late`` drives late records while
-W moves at the end of a latency hold, first as the bound catches up and
-then as the load is removed and W jumps forward by 16 periods. In each of
-ten rounds one late record arrives at a different cycle around the jump,
-and it must leave either ahead of all eight held records inside the jump
-or behind all of them. The rounds must reach both cases.
+channel in flight. Test ``latency_rise`` loads 16 periods on a live channel
+in nine rounds. The testbench's ``lbk`` announces the load in the cycle
+after the write and puts it in use 4 N_CH + 50 cycles later, two cycles
+before the earliest cycle that doc/units/lbk.rst (Latency rises) allows. The stamp to
+corrected latency is 28 cycles, the largest that the in-flight FIFO takes.
+Every user channel takes four hits in four cycles, so the loaded channel's
+records wait behind a full merge backlog, and the burst moves from round to
+round across the first lookup that uses the load. The test checks time
+order, the exact stream and a clear LATE bit. As a control, the same rounds
+with the load in use at once must set LATE. Test ``hold_end_late`` drives
+late records while W moves at the end of a latency hold, first as the bound
+catches up and then as the load is removed and W jumps forward by 16
+periods. In each of ten rounds one late record arrives at a different cycle
+around the jump, and it must leave either ahead of all eight held records
+inside the jump or behind all of them. The rounds must reach both cases.
 
 Three tests of the error build aim at the payload slots, with the slot
 checker on. ``full_arrival_at_pop`` fills the buffer and then brings one

@@ -409,51 +409,71 @@ async def step_in_flight(dut):
     await check_status_clean(bench)
 
 
+async def rise_rounds(bench, rng, hold=None):
+    """Loads of 16 periods on the last user channel, each after a fall to 0
+    and a quiet hold. Every user channel takes four hits in four cycles, so
+    the loaded channel's records wait behind a full merge backlog, and in
+    each round the burst moves so that those records reach the latency
+    lookup at another place around the first lookup that uses the load."""
+    loaded = bench.n_in - 1
+    merge = 4 * bench.n_in
+    rule = 4 * bench.n_ch + 50 if hold is None else hold
+    lookup_delay = bench.corr_latency - 6
+    for round_index in range(9):
+        load = bench.cycle + merge + lookup_delay + 40
+        first_new = load + rule + 1
+        burst = first_new - lookup_delay - 6 - merge + (round_index * 3 * bench.n_in) // 8
+        # GNSS records keep the floor moving, and pause during the burst so
+        # that none is dropped
+        for count in range(bench.cycle + 4, load + rule + 150, 5):
+            if not burst - 8 <= count <= burst + merge + 8:
+                bench.add_strobe(count, bench.gnss, rng.randrange(256))
+        for count in range(burst - 3, burst + 1):
+            for ch in range(bench.n_in):
+                bench.add_strobe(count + 3, ch, rng.randrange(256))
+        await bench.run(load - bench.cycle)
+        bench.load_latency(loaded, 16 * PERIOD_FINE, hold)
+        await bench.run(rule + merge + 120)
+        bench.load_latency(loaded, 0)
+        await bench.run(4 * bench.n_ch + 80)
+
+
 @cocotb.test()
 async def latency_rise(dut):
-    """A latency load of 16 periods while records are in flight: the
-    watermark holds, the records behind it leave at once in arrival order and
-    set LATE, and nothing is lost."""
-    start_watchdog(dut.clk, 20000)
+    """Loads of 16 periods on a live channel with its records in flight and
+    in a full merge backlog: held as skd_lbk holds them, every record leaves
+    in time order, LATE stays clear and nothing is lost. The same loads put
+    in use at once, as a control, make records late."""
+    start_watchdog(dut.clk, 40000)
     rng = random.Random(29)
     bench = TscBench(dut, seed=29)
+    bench.corr_latency = 28     # the largest stamp to corrected latency the flight FIFO takes
     await bench.start()
     bench.enable_all()
     await bench.run(8)
-
-    steady, loaded = 0, 1
-    rise = 300
-    for count in range(40, 600, 7):
-        bench.add_strobe(count, steady, rng.randrange(256))
-    for count in range(43, 600, 9):
-        bench.add_strobe(count, loaded, rng.randrange(256))
-    await bench.run(rise - bench.cycle)
-    bench.latency[loaded] = 16 * PERIOD_FINE
+    await rise_rounds(bench, rng)
     await bench.settle()
+    bench.check(dut._log)
+    assert sum(bench.model.drops) == 0
+    loaded = [r for r in bench.records if r.channel == bench.n_in - 1]
+    assert 0 < len([r for r in loaded if r.latency]) < len(loaded)
+    await check_status_clean(bench)
 
-    # Exactly once
-    want = bench.expected()
+    # Control: the same loads in use at once
+    await bench.restart()
+    bench.latency = [0] * bench.n_ch
+    bench.enable_all()
+    await bench.run(8)
+    await rise_rounds(bench, rng, hold=0)
+    await bench.settle()
     got = bench.out["stream"]
-    assert sorted(got) == sorted(want["stream"]), \
-        f"stream: got {len(got)}, expected {len(want['stream'])}"
-    assert len(got) == len(bench.records)
-
-    # The slowed records in arrival order (the late ones leave at once, the
-    # rest follow in time order), and the others in time order among
-    # themselves. A late record may pass an earlier one still held.
-    by_time = {(r.channel, r.time): r for r in bench.records}
-    released = [by_time[(ch, t)] for ch, t, _ in got]
-    slowed = [r.coarse for r in released if r.latency]
-    assert slowed == sorted(slowed), "slowed records out of arrival order"
-    kept = [r.time for r in released if r.latency == 0]
-    assert kept == sorted(kept), "records without the new latency out of order"
-    assert any(r.latency for r in released), "no record carries the new latency"
-
+    assert sorted(got) == sorted(bench.expected()["stream"]), \
+        f"stream: got {len(got)}, expected {len(bench.expected()['stream'])}"
     status, _ = await bench.read(REG_STATUS)
-    assert status == STATUS_LATE, f"status {status:#x}"
-    assert not await bench.write(REG_STATUS, STATUS_LATE)
+    assert status & STATUS_LATE, f"control: status {status:#x}"
+    assert not await bench.write(REG_STATUS, status)
     status, _ = await bench.read(REG_STATUS)
-    assert status == 0
+    assert status == 0, f"control: status {status:#x} after the clear"
 
 
 @cocotb.test()

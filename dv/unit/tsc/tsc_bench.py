@@ -9,6 +9,9 @@ from testbench import reset, start_clock
 from tsc_model import PERIOD_FINE, TscModel, linear_fine, pack, tod, tod_stepped, unpack
 
 CORR_LATENCY = 8          # stamp to corrected bus in the testbench's dnl and lbk
+LBK_STAGES = 6            # latency lookup to corrected bus in skd_lbk
+ANNOUNCE_DELAY = 7        # latency write to lat_max in skd_lbk
+RISE_SLACK = 4 * PERIOD_FINE
 HIST_DEPTH = 128
 REG_ACK_MAX = 16
 
@@ -44,6 +47,9 @@ class TscBench:
         self.rng = random.Random(seed)
         self.t0 = t0 if t0 is not None else (77 * 10**9 + 999_990_000) * 65536
         self.latency = [0] * self.n_ch
+        self.corr_latency = CORR_LATENCY
+        self.announced = {}       # channel: (first cycle in lat_max, latency)
+        self.rises = {}           # channel: (first lookup cycle, latency)
         self.uncal = [False] * self.n_ch
         self.lat_range = [False] * self.n_ch
         self.enable = 1 << self.b
@@ -113,6 +119,19 @@ class TscBench:
         """A forward step of the time of day, pulsed on time_step in cycle."""
         self.steps.append((cycle, amount))
 
+    def load_latency(self, channel, value, hold=None):
+        """A latency load on a channel whose latency has not changed for two
+        rounds. It is announced to lat_max seven cycles after the write. A
+        rise of more than four periods is used by records that reach the
+        latency lookup R + 1 cycles after the write or later, two cycles
+        before the earliest that skd_lbk allows. A hold given here replaces
+        R."""
+        last = self.announced.get(channel, (0, self.latency[channel]))[1]
+        if hold is None:
+            hold = 4 * self.n_ch + 50 if value > last + RISE_SLACK else 0
+        self.announced[channel] = (self.cycle + ANNOUNCE_DELAY, value)
+        self.rises[channel] = (self.cycle + hold + 1, value)
+
     def enable_all(self, gnss_stream=True):
         self.reg(True, REG_ENABLE, (1 << self.n_ch) - 1)
         self.reg(True, REG_CONTROL, int(gnss_stream))
@@ -176,6 +195,8 @@ class TscBench:
         self.enable = 1 << self.b
         self.gnss_stream = False
         self.steps.clear()
+        self.announced.clear()
+        self.rises.clear()
         self.start_model()
         self.drive("gate_active", 0)
 
@@ -262,9 +283,19 @@ class TscBench:
                 self.drive("gate_active", 1)
             else:
                 self.drive("gate_active", 0)
-        self.drive("lat_max", max(self.latency))
+        for channel, (cycle, value) in list(self.rises.items()):
+            if cycle <= n:
+                self.latency[channel] = value
+                del self.rises[channel]
+        announced = [value for cycle, value in self.announced.values() if cycle <= n]
+        self.drive("lat_max", max(self.latency + announced))
 
-        # Corrected records from the testbench's dnl and lbk
+        # Corrected records from the testbench's dnl and lbk, which take
+        # their latency six cycles before the corrected bus
+        for out_cycle, record in self.pipeline:
+            if out_cycle - LBK_STAGES == n:
+                TscModel.correct(record, self.latency[record.channel],
+                                 self.uncal[record.channel], self.lat_range[record.channel])
         if self.pipeline and self.pipeline[0][0] == n:
             _, record = self.pipeline.popleft()
             inj = self.open_injection
@@ -308,7 +339,7 @@ class TscBench:
             self.hist_pending[n + 1] = n - age
         if int(dut.m_stamp_valid.value):
             record = self.match_stamp(n)
-            self.pipeline.append((n + CORR_LATENCY, record))
+            self.pipeline.append((n + self.corr_latency, record))
         if int(dut.m_rec_valid.value):
             self.out["stream"].append((int(dut.m_rec_channel.value),
                                        unpack(int(dut.m_rec_time.value)),
@@ -350,8 +381,6 @@ class TscBench:
         assert got == want, f"stamp in cycle {n}: got {got}, expected {want}"
         assert n == record.emit + 1, \
             f"record {record} stamped in cycle {n}, expected {record.emit + 1}"
-        TscModel.correct(record, self.latency[record.channel],
-                         self.uncal[record.channel], self.lat_range[record.channel])
         return record
 
     async def settle(self, cycles=300):
