@@ -128,7 +128,8 @@ Corrected bus ``corr_*`` (lbk to tsc)
   from fine to corrected is fixed.
 
 Watermark inputs of the reorder buffer
-  ``lat_max`` is the largest latency in use on any channel. ``gate_active`` is
+  ``lat_max`` is the largest latency announced on any channel, at least the
+  largest in use (doc/units/lbk.rst, Latency rises). ``gate_active`` is
   high while an injection is open, with ``gate_end_time`` the corrected time at
   which its gate closes. ``skd_lbk`` keeps ``gate_end_time`` stable until the
   decision for it arrives, and opens no new injection before that.

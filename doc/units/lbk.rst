@@ -68,7 +68,8 @@ build, 74 in the small) and S = 4 P_f = 546132.
   both floors and the channel had no write in the cycle before, with its
   range flag. A later write replaces it. A rise therefore comes into use
   R + 2 to 2 R + 1 cycles after it is announced.
-- A fall is always taken at once, because it is below the floors.
+- A fall lies below both floors, so it is taken at once unless the channel
+  was written in the cycle before. It then follows in the next cycle.
 
 The rule keeps L_use of every channel within S above the announced latencies
 of the last R cycles, and R covers every watermark bound that a record can

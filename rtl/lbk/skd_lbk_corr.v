@@ -1,4 +1,4 @@
-// Latency subtraction, loopback gate tag and largest latency in use.
+// Latency subtraction, loopback gate tag and largest announced latency.
 `include "skd_defines.vh"
 
 module skd_lbk_corr #(
@@ -237,7 +237,7 @@ module skd_lbk_corr #(
     end
   end
 
-  // LARGEST LATENCY IN USE
+  // LARGEST ANNOUNCED LATENCY
   // A pipelined maximum tree over the announced latencies lags them by its
   // depth, so a latency put in use at once is also held in a bump register,
   // which keeps lat_max from ever falling below a latency that records may
