@@ -8,6 +8,8 @@ from tod import TimeOfDay
 from records import capture
 from top_bench import CSR, LBK, TSC
 
+LAT_USE_POLLS = 100
+
 
 class StampBench:
     """Board and scoreboard around the timestamp path of the top: an ideal
@@ -43,6 +45,13 @@ class StampBench:
         for ch, latency in enumerate(self.latency_fine):
             if latency:
                 await self.bench.write(LBK + 0x200 + 4 * ch, latency)
+        # A load more than four periods above the latency after reset comes
+        # into use one to two rounds of the loopback unit later.
+        for ch, latency in enumerate(self.latency_fine):
+            polls = 0
+            while latency and (await self.bench.read(LBK + 0x380 + 4 * ch)) & 0xFFFFFF != latency:
+                polls += 1
+                assert polls < LAT_USE_POLLS, f"latency load of channel {ch} not in use"
         await self.bench.write(TSC + 0x000, self.enable)
         self.enable_from = self.bench.cycles.now()
         self.driver.start()
