@@ -81,18 +81,28 @@ module skd_tsc_reorder_checker #(
     end
   end
 
+  // Two releases compare only while the watermark has moved less than the
+  // span between them. It moves by at most one period of time of day a
+  // cycle within a generation, so releases more than RECENT_CYCLES apart
+  // (about 8.5 us) are not compared.
+  localparam int RECENT_CYCLES = 4096;
   logic [ORDER_W-1:0] last_key;
   logic               last_seen;
   logic               last_forced;
+  int                 since_last;
   always_ff @(posedge clk) begin
     if (rst) begin
       last_seen   <= 1'b0;
       last_forced <= 1'b0;
+      since_last  <= 0;
     end else begin
       last_forced <= forced_pop;
       if (m_valid) begin
-        last_key  <= m_key;
-        last_seen <= 1'b1;
+        last_key   <= m_key;
+        last_seen  <= 1'b1;
+        since_last <= 0;
+      end else if (since_last < RECENT_CYCLES) begin
+        since_last <= since_last + 1;
       end
     end
   end
@@ -165,7 +175,7 @@ module skd_tsc_reorder_checker #(
   a_release_order :
   assert property (
       @(posedge clk) disable iff (rst)
-      m_valid && last_seen && !last_forced |-> at_or_before(
+      m_valid && last_seen && !last_forced && since_last < RECENT_CYCLES |-> at_or_before(
       last_key, m_key
   ));
 `endif
