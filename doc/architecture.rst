@@ -102,7 +102,8 @@ Time base outputs of ``skd_tod``
   ``grid_time`` (whole seconds times epochs per second plus the index of the
   epoch within the second). ``interval_us`` is the interval in force, and
   ``interval_changed`` pulses with the tick at which a new interval took
-  effect. ``tod_slewing`` is high while a slew runs.
+  effect. ``interval_next_us`` is the interval that the next tick puts in
+  force, announced one tick ahead of a change. ``tod_slewing`` is high while a slew runs.
 
 ToD history read port
   ``hist_rd_en`` and ``hist_rd_addr`` (C mod 128) in cycle n, and

@@ -125,8 +125,9 @@ Change of the reference interval
 --------------------------------
 
 The host can change the reference interval at run time. The new interval
-takes effect at the first tick on a whole second (time-of-day notes), and
-the block then behaves as follows:
+takes effect at the first tick on a whole second whose preceding tick came
+after the write (time-of-day notes, "Epoch grid"). That preceding tick
+announces the change, and the block then behaves as follows:
 
 - The time of day never goes backward and is not stepped by the change.
 - The Allan estimator restarts every level, and until MIN_PAIRS pairs are in
@@ -137,8 +138,11 @@ the block then behaves as follows:
   the changing tick with the old interval and starts the next with the new
   one (ensemble notes, "Interval change").
 - The servo stays in its mode and keeps its integrator, DAC code and aging
-  slope, which is held per microsecond. Its aging fit restarts at the
-  changing tick (servo notes, "Change of the interval").
+  slope, which is held per microsecond. From the announcing tick on it
+  forms its terms with the new interval, because the rate and DAC code it
+  writes in that epoch apply over the first epoch of the new interval. Its
+  aging fit restarts at the changing tick (servo notes, "Change of the
+  interval").
 
 Unit behaviour
 --------------

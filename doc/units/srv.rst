@@ -26,9 +26,10 @@ Quantities and units:
 symbol    meaning                                         unit
 ========= =============================================== =====================
 e_T       output time error of this epoch                 2^-16 ns (fine)
-e         acquisition residual, ToD minus GNSS in         2^-16 ns
-          (-I/2, I/2]
-I         epoch interval in ns (``interval_us`` x 1,000)  ns
+e         acquisition residual, ToD minus GNSS, within    2^-16 ns
+          half the interval in force
+I         interval of the next epoch in ns                ns
+          (``interval_next_us`` x 1,000)
 F         integrator (frequency)                          2^-64 (fraction)
 g         EFC gain per DAC LSB (``EFC_GAIN``)             2^-64 per LSB
 f_A       A's frequency against the ensemble (r42)        2^-64
@@ -43,8 +44,8 @@ the proportional term P by mode:
 - Tracking, e_T valid and no slew seen: u = e_T clamped to
   [-2^31, 2^31 - 1] fine units, v = u / (2^16 I), P = v / 2^(m-1) and
   F' = F + v / 2^(2m).
-- Holdover: P = 0 and F' = F + a x ``interval_us`` (see Aging fit and
-  holdover).
+- Holdover: P = 0 and F' = F + a x I_us, with I_us = I / 1,000 (see Aging
+  fit and holdover).
 - Otherwise (acquisition, a slew seen, no valid e_T): P = 0 and F' = F. This
   includes tracking with no valid e_T, such as a missing pulse before the
   reference enters holdover.
@@ -69,7 +70,9 @@ Then, in every mode:
 
 The DAC code and the rate are written in the same run. ``skd_tod`` applies
 the rate at the next tick, and ``skd_srv`` sends the code at the next tick,
-so both take effect together.
+so both take effect together and apply over the next epoch. This is why I is
+the interval of the next epoch and not the one in force (see Change of the
+interval).
 
 In the fixed-point program, v is formed as u times the reciprocal of I and
 the DAC quotient as -F' times the reciprocal of g (both from the ``recip``
@@ -113,12 +116,13 @@ A fit therefore always spans N consecutive tracking epochs of one interval.
 Until the first block completes after reset, a = 0. A restart leaves a as
 it is.
 
-In holdover the integrator advances by a times the interval in force:
+In holdover the integrator advances by a times the interval of the next
+epoch:
 
-  F' = F + a x ``interval_us``
+  F' = F + a x I_us
 
-which in the program's units is F' = F + floor(a x ``interval_us`` / 2^32),
-exact to the LSB of F.
+which in the program's units is F' = F + floor(a x I_us / 2^32), exact to
+the LSB of F.
 
 The program forms a with the reciprocal of (N^3 - N) x ``interval_us`` from
 the ``recip`` routine and rounds toward minus infinity, so its a lies within
@@ -129,38 +133,44 @@ slope by less than 2^-56 per epoch.
 Change of the interval
 ----------------------
 
-The interval in force changes at a tick on a whole second (see the epoch
-grid in the ToD notes). We call the epoch whose tick made the change the
-changeover epoch. Its program run sees the new interval I_new in INTERVAL
-and STATUS bit 1 set, while e_T and e were measured over the last epoch of
-the old interval I_old.
+The interval in force changes at a tick on a whole second, and the epoch
+grid announces the change one tick ahead (see the epoch grid in the ToD
+notes). We call the epoch whose tick made the change the changeover epoch,
+and the epoch before it the announcing epoch. The program reads two
+intervals in every run: INTERVAL, the interval in force since its tick, and
+INTERVAL_NEXT, the interval I_next that the next tick puts in force.
 
-In the changeover epoch the program first restarts the fit block and then
-runs the epoch exactly as in any other epoch, with I = I_new in every term:
+The rate and DAC code written in a run take effect at the next tick and
+apply over one interval of I_next. Every servo term of an epoch is
+therefore formed with I = I_next:
 
-- Tracking: v = u / (2^16 I_new), so P and the integrator step are formed
-  for the intervals in which the new rate and code apply, which are
-  intervals of I_new.
-- Holdover: F' = F + a x I_new (in us).
+- Tracking: v = u / (2^16 I_next), and P and the integrator step follow
+  from v. Over the next epoch the proportional term moves the time by
+  P x I_next = e_T / 2^(m-1), whatever the interval.
+- Holdover: F' = F + a x I_next (in us).
 - The feed-forward f = f_A + g (D - D_prev) takes f_A as the ensemble
-  section hands it over in that run, A's fractional frequency over the new
-  epoch with the code in force from the tick included. It does not depend
-  on the interval.
+  section hands it over in that run. It does not depend on the interval.
 
-Nothing in the servo uses I_old. The old epoch's only input is e_T (or e),
-which is a time and needs no conversion, and F, f_A, g, the rate and a are
-fractions or rates per unit of time. The servo keeps F, D_prev, a, the
-acquisition skip count and its mode across the change, and it makes no
-step or slew on account of it. The loop time constant stays tau = 2^m
-epochs, so in seconds it follows the interval.
+Outside the announcing epoch I_next equals INTERVAL. In the announcing
+epoch I_next is the new interval I_new while INTERVAL is still the old one
+I_old, and e_T was measured over an epoch of I_old. In the changeover epoch
+both are I_new (unless a further change is announced at its tick), STATUS
+bit 1 is set, and the program first restarts the fit block and then runs
+the epoch as any other.
 
-One term cannot follow the change. The rate and code written in the epoch
-before the changeover were formed with I_old and apply over the first
-interval of I_new, because a pending interval is not visible to the
-program. For that one interval the proportional term therefore moves the
-time by P x I_new instead of P x I_old. The float64 model reproduces this
-by forming each epoch's terms with the interval in force at that epoch's
-tick, as the program does.
+The aging fit is the only part that uses the interval in force. A block
+lies within one interval in force, and a completed block divides its slope
+by INTERVAL. No other term needs the old interval, because e_T (or e) is a
+time and F, f_A, g, the rate and a are fractions or rates per unit of time.
+The servo keeps F, D_prev, a, the acquisition skip count
+and its mode across the change, and it makes no step or slew on account of
+it. The loop time constant stays tau = 2^m epochs, so in seconds it follows
+the interval.
+
+The float64 model must do the same: it forms the servo terms of each epoch
+(v, P, the integrator step and the holdover step) with the interval that
+is in force after that epoch's next tick, and the fit slope with the
+interval in force at the epoch's own tick.
 
 Acquisition
 -----------
@@ -194,6 +204,9 @@ Configuration registers are written into shadow copies and take effect at
 the next ``epoch_tick``, so the program always sees one consistent set. The
 ``interval_us`` input is sampled at the same tick. Host reads return the
 shadow copies. Status and counters act at once.
+
+The ``interval_next_us`` input is sampled at the tick as well and read as
+INTERVAL_NEXT.
 
 At each tick the unit also compares ``interval_us`` with the value sampled
 at the previous tick and holds the result in STATUS bit 1 until the next
@@ -252,6 +265,8 @@ word     name         acc.  content
                             interval in force changed at this epoch's tick
 0x109    DAC_CODE     R     the latest clamped request
 0x10A    RATE_READ    R     ``loop_rate``, sign-extended
+0x10B    INTERVAL_    R     ``interval_next_us``, the interval that the next
+         NEXT               tick puts in force
 0x110    RATE         W     bits 31:0 to ``loop_rate``
 0x111    DAC          W     requested code, signed
 0x112    STEP         W     step amount, fine units
@@ -282,7 +297,7 @@ word     content
 0x146    slope a, 2^-96 per us
 0x147    epochs left to skip after a request
 0x148    cached reciprocals, each with the value it was
-to 0x155 taken of (I, g, (N^3 - N) x ``interval_us``, b)
+to 0x155 taken of (I_next, g, (N^3 - N) x ``interval_us``, b)
 0x150    fallback ensemble Q
 0x151    fallback ensemble f_A of the last interval
 ======== ===================================================

@@ -61,12 +61,28 @@ current grid time is 0 with epoch index 0 and the next grid time is I.
   ``epoch_tag`` is (seconds x E + index) mod 256, with E = 10^6 / I the
   number of epochs a second, so it is the low byte of the epoch number.
 - ``interval_us`` is the interval in force. A valid interval whose write was
-  acknowledged in cycle a is pending from a tick in cycle a + 8 on. It takes
-  effect at the first tick whose grid time is a whole second (index 0).
+  acknowledged in cycle a is pending from cycle a + 8. A tick in cycle a + 8
+  or later whose next grid time is a whole second (index 0) announces the
+  pending interval, and the announced interval takes effect at that next
+  tick. A written interval therefore takes effect at the first tick on a
+  whole second whose preceding tick came in cycle a + 8 or later.
   ``interval_changed`` pulses with that tick, ``interval_us``, E and the tag
   change with it, and the next grid time becomes that second plus the new I.
+- ``interval_next_us`` is the interval that the next tick puts in force: the
+  announced interval, or ``interval_us`` when none is announced. It changes
+  only in the cycle of ``epoch_tick`` and holds until the next tick, so a
+  program run after a tick sees the interval over which a rate written in
+  that run applies.
+- A write after the announcing tick does not cancel the announced change.
+  It stays pending and is announced at a later tick as above. STATUS bit 3
+  (interval pending) stays set, and INTERVAL returns the last value
+  written, until the last written interval is in force.
 - Two ticks are at least three cycles apart. Only a step remainder can bring
   them that close.
+
+A step shifts the next grid time (see Steps). A step applied at a tick that
+does not announce can move the next grid time onto a whole second, and a
+pending interval then waits one second longer than the rule above gives.
 
 Changes at a tick
 -----------------
@@ -121,9 +137,9 @@ field is signed), Q is not below E, R is not below I, or the loop's seconds are
 not zero. A valid request applies at the first tick C at or after cycle
 a + 37, where a is the cycle of its acknowledge or of ``loop_step_valid``. A
 later request of either source restarts that wait for both. A tick that
-changes the interval applies no step. When the host's and the loop's step are
-both pending at the tick, the host's applies and the loop's is refused with
-``step_refused``. ``step_done`` pulses in cycle C.
+announces or changes the interval applies no step. When the host's and the
+loop's step are both pending at the tick, the host's applies and the loop's
+is refused with ``step_refused``. ``step_done`` pulses in cycle C.
 
 For a step applied at tick C:
 
@@ -241,7 +257,7 @@ rate, bound, slew taken at tick C (sampled)         C - 6
 new rate, bound, slew act on INC(n)                 n >= C + 31
 step applied at tick C visible in ``tod_time``      C + 7
 step request to first possible tick                 a + 37
-interval request pending for ticks from             a + 8
+interval request announced by ticks from            a + 8
 pulse output first examined after enable            a + 12
 =================================================== ================
 
