@@ -2,18 +2,21 @@
 bind skd_tod skd_tod_checker #(
     .N_OUT(N_OUT)
 ) u_skd_tod_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .tod_time    (tod_time),
-    .coarse_count(coarse_count),
-    .epoch_tick  (epoch_tick),
-    .inc_selected(u_counter.inc_reg),
-    .inc_base    (u_inc.inc_base),
-    .bound       (bound_active_reg),
-    .s_reg_req   (s_reg_req),
-    .s_reg_ack   (s_reg_ack),
-    .s_reg_err   (s_reg_err),
-    .s_ls_rd     (s_ls_rd),
-    .s_ls_rdata  (s_ls_rdata),
-    .pps_pulse   (pps_pulse)
+    .clk             (clk),
+    .rst             (rst),
+    .tod_time        (tod_time),
+    .coarse_count    (coarse_count),
+    .epoch_tick      (epoch_tick),
+    .interval_us     (interval_us),
+    .interval_next_us(interval_next_us),
+    .interval_changed(interval_changed),
+    .inc_selected    (u_counter.inc_reg),
+    .inc_base        (u_inc.inc_base),
+    .bound           (bound_active_reg),
+    .s_reg_req       (s_reg_req),
+    .s_reg_ack       (s_reg_ack),
+    .s_reg_err       (s_reg_err),
+    .s_ls_rd         (s_ls_rd),
+    .s_ls_rdata      (s_ls_rdata),
+    .pps_pulse       (pps_pulse)
 );

@@ -7,6 +7,9 @@ module skd_tod_checker #(
     input logic [     93:0] tod_time,
     input logic [     31:0] coarse_count,
     input logic             epoch_tick,
+    input logic [     19:0] interval_us,
+    input logic [     19:0] interval_next_us,
+    input logic             interval_changed,
     input logic [     51:0] inc_selected,
     input logic [     51:0] inc_base,
     input logic [     47:0] bound,
@@ -28,6 +31,7 @@ module skd_tod_checker #(
   logic        after_reset;
   logic [ 3:0] ls_rd_history;
   logic [ 4:0] open_requests;
+  logic [19:0] next_before;
 
   assign inc_units  = TWO_NS_UNITS + 64'd12 * inc_selected[47:0] + inc_selected[51:48];
   assign base_units = TWO_NS_UNITS + 64'd12 * inc_base_used[47:0] + inc_base_used[51:48];
@@ -36,6 +40,10 @@ module skd_tod_checker #(
   // The selected increment was picked from the values of the cycle before.
   always_ff @(posedge clk) begin
     inc_base_used <= inc_base;
+  end
+
+  always_ff @(posedge clk) begin
+    next_before <= interval_next_us;
   end
 
   always_ff @(posedge clk) begin
@@ -79,6 +87,18 @@ module skd_tod_checker #(
   // LOAD/STORE READ DATA ONLY TWO CYCLES AFTER A READ
   a_ls_quiet :
   assert property (@(posedge clk) disable iff (rst) !ls_rd_history[1] |-> s_ls_rdata == '0);
+
+  // ANNOUNCED INTERVAL
+  // The interval of the next epoch is known from the tick before it, so every
+  // tick puts in force the interval shown since the previous one.
+  a_next_with_tick :
+  assert property (@(posedge clk) disable iff (rst)
+      after_reset && interval_next_us != next_before |-> epoch_tick);
+  a_tick_takes_next :
+  assert property (@(posedge clk) disable iff (rst)
+      after_reset && epoch_tick |-> interval_us == next_before);
+  a_change_with_tick :
+  assert property (@(posedge clk) disable iff (rst) interval_changed |-> epoch_tick);
 
   // NO PULSE IN RESET
   a_no_pulse_in_reset :

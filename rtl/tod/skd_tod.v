@@ -14,6 +14,7 @@ module skd_tod #(
     output wire [  `SKD_TIME_W-1:0] grid_time,
     output wire [              7:0] epoch_tag,
     output wire [             19:0] interval_us,
+    output wire [             19:0] interval_next_us,
     output wire                     interval_changed,
     output wire                     tod_slewing,
 
@@ -148,6 +149,7 @@ module skd_tod #(
   wire counter_slewing;
   wire tick_early;
   wire interval_switch;
+  wire interval_announce;
   wire interval_error;
   wire interval_pending;
   wire [19:0] active_us;
@@ -431,34 +433,36 @@ module skd_tod #(
 
   // EPOCH GRID
   skd_tod_grid u_grid (
-      .clk             (clk),
-      .rst             (rst),
-      .time_sec        (tframe_sec),
-      .time_ns         (tframe_ns),
-      .stepped         (stepped),
-      .interval_write  (interval_write),
-      .interval_value  (interval_value),
-      .interval_error  (interval_error),
-      .interval_pending(interval_pending),
-      .interval_request(interval_request),
-      .shift_apply     (shift_apply),
-      .shift_sec       (shift_sec),
-      .shift_ns        (shift_ns),
-      .shift_ns_less   (shift_ns_less),
-      .shift_intervals (shift_intervals),
-      .shift_eps_less  (shift_eps_less),
-      .tick_early      (tick_early),
-      .interval_switch (interval_switch),
-      .active_us       (active_us),
-      .active_ns       (active_ns),
-      .active_eps      (active_eps),
-      .epoch_tick      (epoch_tick),
-      .grid_sec        (grid_sec),
-      .grid_ns         (grid_ns),
-      .epoch_tag       (epoch_tag),
-      .interval_us     (interval_us),
-      .interval_changed(interval_changed),
-      .epoch_number    (epoch_number)
+      .clk              (clk),
+      .rst              (rst),
+      .time_sec         (tframe_sec),
+      .time_ns          (tframe_ns),
+      .stepped          (stepped),
+      .interval_write   (interval_write),
+      .interval_value   (interval_value),
+      .interval_error   (interval_error),
+      .interval_pending (interval_pending),
+      .interval_request (interval_request),
+      .shift_apply      (shift_apply),
+      .shift_sec        (shift_sec),
+      .shift_ns         (shift_ns),
+      .shift_ns_less    (shift_ns_less),
+      .shift_intervals  (shift_intervals),
+      .shift_eps_less   (shift_eps_less),
+      .tick_early       (tick_early),
+      .interval_switch  (interval_switch),
+      .interval_announce(interval_announce),
+      .active_us        (active_us),
+      .active_ns        (active_ns),
+      .active_eps       (active_eps),
+      .epoch_tick       (epoch_tick),
+      .grid_sec         (grid_sec),
+      .grid_ns          (grid_ns),
+      .epoch_tag        (epoch_tag),
+      .interval_us      (interval_us),
+      .interval_next_us (interval_next_us),
+      .interval_changed (interval_changed),
+      .epoch_number     (epoch_number)
   );
 
   // STEPS
@@ -476,6 +480,7 @@ module skd_tod #(
       .active_eps       (active_eps),
       .tick_early       (tick_early),
       .interval_switch  (interval_switch),
+      .interval_announce(interval_announce),
       .grid_offset_sec  (grid_offset_sec),
       .grid_offset_ns   (grid_offset_ns),
       .grid_offset_frac (grid_offset_frac),

@@ -26,6 +26,7 @@ module skd_tod_grid (
     // TICK AT STAGE 10
     output wire tick_early,
     output wire interval_switch,
+    output wire interval_announce,
 
     // INTERVAL IN FORCE
     output wire [19:0] active_us,
@@ -38,6 +39,7 @@ module skd_tod_grid (
     output wire [29:0] grid_ns,
     output wire [ 7:0] epoch_tag,
     output wire [19:0] interval_us,
+    output wire [19:0] interval_next_us,
     output wire        interval_changed,
     output wire [63:0] epoch_number
 );
@@ -86,10 +88,18 @@ module skd_tod_grid (
   reg [16:0] decode_eps_reg;
   reg decode_ok_reg;
   reg error_reg;
-  reg pend_reg;
+  reg pend_reg;  // written, not yet announced
   reg [19:0] pend_us_reg;
   reg [29:0] pend_ns_reg;
   reg [16:0] pend_eps_reg;
+  reg pend_second_reg;
+
+  // ANNOUNCED INTERVAL
+  reg announce_reg;
+  reg [19:0] announce_us_reg;
+  reg [29:0] announce_ns_reg;
+  reg [16:0] announce_eps_reg;
+  reg announce_second_reg;
 
   wire [17:0] write_decode = interval_decode(interval_value);
   wire write_ok = write_decode[17];
@@ -101,6 +111,7 @@ module skd_tod_grid (
   reg [19:0] active_us_reg;
   reg [29:0] active_ns_reg;
   reg [16:0] active_eps_reg;
+  reg [19:0] next_us_reg;
 
   // GRID POINTS
   reg [47:0] cur_sec_reg;
@@ -182,6 +193,7 @@ module skd_tod_grid (
   reg [29:0] out_ns_reg;
   reg [7:0] out_tag_reg;
   reg [19:0] out_us_reg;
+  reg [19:0] out_next_us_reg;
   reg out_tick_reg;
   reg out_change_reg;
 
@@ -199,7 +211,10 @@ module skd_tod_grid (
   wire event_tick = tick_reg;
   wire event_shift = (shift_wait_reg == 3'd1);
   wire generation_next = generation_reg ^ (event_tick | event_shift);
-  wire switch_now = event_tick & pend_reg & (next_idx_reg == 17'd0);
+  wire switch_now = event_tick & announce_reg & (next_idx_reg == 17'd0);
+  wire next_whole = switch_now ? announce_second_reg : follow2_wrap_reg;
+  wire announce_now = event_tick & ~event_shift & pend_reg & next_whole;
+  wire [19:0] next_us = (announce_reg && next_idx_reg == 17'd0) ? announce_us_reg : active_us_reg;
   wire ge_now = hi_gt_reg | (hi_eq_reg & (lo_gt_reg | (lo_eq_reg & ns_ge_reg)));
   wire tick_next = ge_now & (compare_generation_reg == generation_next);
 
@@ -235,8 +250,8 @@ module skd_tod_grid (
   wire [47:0] event_sec = event_tick ? next_sec_reg : cur_sec_reg;
   wire [29:0] event_ns = event_tick ? next_ns_reg : cur_ns_reg;
   wire [16:0] event_idx = event_tick ? next_idx_reg : cur_idx_reg;
-  wire [16:0] event_eps = switch_now ? pend_eps_reg : active_eps_reg;
-  wire [19:0] event_us = switch_now ? pend_us_reg : active_us_reg;
+  wire [16:0] event_eps = switch_now ? announce_eps_reg : active_eps_reg;
+  wire [19:0] event_us = switch_now ? announce_us_reg : active_us_reg;
   wire [7:0] event_product = event_sec[7:0] * event_eps[7:0];
   wire [7:0] event_tag = event_product[7:0] + event_idx[7:0];
   wire event_any = event_tick | stepped_s10_reg;
@@ -265,9 +280,16 @@ module skd_tod_grid (
       pend_us_reg            <= RESET_US;
       pend_ns_reg            <= RESET_NS;
       pend_eps_reg           <= RESET_EPS;
+      pend_second_reg        <= 1'b0;
+      announce_reg           <= 1'b0;
+      announce_us_reg        <= RESET_US;
+      announce_ns_reg        <= RESET_NS;
+      announce_eps_reg       <= RESET_EPS;
+      announce_second_reg    <= 1'b0;
       active_us_reg          <= RESET_US;
       active_ns_reg          <= RESET_NS;
       active_eps_reg         <= RESET_EPS;
+      next_us_reg            <= RESET_US;
       cur_sec_reg            <= 48'd0;
       cur_ns_reg             <= 30'd0;
       cur_idx_reg            <= 17'd0;
@@ -339,6 +361,7 @@ module skd_tod_grid (
       out_ns_reg             <= 30'd0;
       out_tag_reg            <= 8'd0;
       out_us_reg             <= RESET_US;
+      out_next_us_reg        <= RESET_US;
       out_tick_reg           <= 1'b0;
       out_change_reg         <= 1'b0;
       mul_count_reg          <= 5'd0;
@@ -353,13 +376,30 @@ module skd_tod_grid (
       end
       error_reg <= decode_valid_reg & ~decode_ok_reg;
       if (decode_valid_reg && decode_ok_reg) begin
-        pend_reg     <= 1'b1;
-        pend_us_reg  <= decode_us_reg;
-        pend_ns_reg  <= decode_ns;
-        pend_eps_reg <= decode_eps_reg;
-      end else if (switch_now) begin
+        pend_reg        <= 1'b1;
+        pend_us_reg     <= decode_us_reg;
+        pend_ns_reg     <= decode_ns;
+        pend_eps_reg    <= decode_eps_reg;
+        pend_second_reg <= (decode_eps_reg == 17'd1);
+      end else if (announce_now) begin
         pend_reg <= 1'b0;
       end
+
+      // ANNOUNCE
+      // A tick whose next grid point is a whole second announces the
+      // pending interval, so the program of that epoch can form its terms
+      // with the interval in which they apply. The switch tick itself can
+      // announce again when the interval it puts in force is 1 s.
+      if (announce_now) begin
+        announce_reg        <= 1'b1;
+        announce_us_reg     <= pend_us_reg;
+        announce_ns_reg     <= pend_ns_reg;
+        announce_eps_reg    <= pend_eps_reg;
+        announce_second_reg <= pend_second_reg;
+      end else if (switch_now) begin
+        announce_reg <= 1'b0;
+      end
+      next_us_reg            <= next_us;
 
       // COMPARE
       hi_gt_reg              <= time_sec[47:24] > next_sec_reg[47:24];
@@ -438,15 +478,15 @@ module skd_tod_grid (
         cur_ns_reg  <= next_ns_reg;
         cur_idx_reg <= next_idx_reg;
         if (switch_now) begin
-          active_us_reg  <= pend_us_reg;
-          active_ns_reg  <= pend_ns_reg;
-          active_eps_reg <= pend_eps_reg;
-          if (pend_eps_reg == 17'd1) begin
+          active_us_reg  <= announce_us_reg;
+          active_ns_reg  <= announce_ns_reg;
+          active_eps_reg <= announce_eps_reg;
+          if (announce_second_reg) begin
             next_sec_reg <= next_sec_plus_reg;
             next_ns_reg  <= 30'd0;
             next_idx_reg <= 17'd0;
           end else begin
-            next_ns_reg  <= pend_ns_reg;
+            next_ns_reg  <= announce_ns_reg;
             next_idx_reg <= 17'd1;
           end
         end else if (follow2_wrap_reg) begin
@@ -472,10 +512,11 @@ module skd_tod_grid (
       tick_pipe_reg   <= {tick_pipe_reg[OUT_DELAY-2:0], event_tick};
       change_pipe_reg <= {change_pipe_reg[OUT_DELAY-2:0], switch_now};
       if (event_pipe_reg[OUT_DELAY-2]) begin
-        out_sec_reg <= hold_sec_reg;
-        out_ns_reg  <= hold_ns_reg;
-        out_tag_reg <= hold_tag_reg;
-        out_us_reg  <= hold_us_reg;
+        out_sec_reg     <= hold_sec_reg;
+        out_ns_reg      <= hold_ns_reg;
+        out_tag_reg     <= hold_tag_reg;
+        out_us_reg      <= hold_us_reg;
+        out_next_us_reg <= next_us_reg;
       end
       out_tick_reg   <= tick_pipe_reg[OUT_DELAY-2];
       out_change_reg <= change_pipe_reg[OUT_DELAY-2];
@@ -513,20 +554,22 @@ module skd_tod_grid (
     end
   end
 
-  assign interval_error   = error_reg;
-  assign interval_pending = pend_reg;
-  assign interval_request = pend_us_reg;
-  assign tick_early       = tick_reg;
-  assign interval_switch  = switch_now;
-  assign active_us        = active_us_reg;
-  assign active_ns        = active_ns_reg;
-  assign active_eps       = active_eps_reg;
-  assign epoch_tick       = out_tick_reg;
-  assign grid_sec         = out_sec_reg;
-  assign grid_ns          = out_ns_reg;
-  assign epoch_tag        = out_tag_reg;
-  assign interval_us      = out_us_reg;
-  assign interval_changed = out_change_reg;
-  assign epoch_number     = epoch_number_reg;
+  assign interval_error    = error_reg;
+  assign interval_pending  = pend_reg | announce_reg;
+  assign interval_request  = pend_us_reg;
+  assign tick_early        = tick_reg;
+  assign interval_switch   = switch_now;
+  assign interval_announce = announce_now;
+  assign active_us         = active_us_reg;
+  assign active_ns         = active_ns_reg;
+  assign active_eps        = active_eps_reg;
+  assign epoch_tick        = out_tick_reg;
+  assign grid_sec          = out_sec_reg;
+  assign grid_ns           = out_ns_reg;
+  assign epoch_tag         = out_tag_reg;
+  assign interval_us       = out_us_reg;
+  assign interval_next_us  = out_next_us_reg;
+  assign interval_changed  = out_change_reg;
+  assign epoch_number      = epoch_number_reg;
 
 endmodule

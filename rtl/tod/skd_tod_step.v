@@ -19,6 +19,7 @@ module skd_tod_step (
     input wire [16:0] active_eps,
     input wire        tick_early,
     input wire        interval_switch,
+    input wire        interval_announce,
 
     // OFFSETS IN FORCE
     output wire [47:0] grid_offset_sec,
@@ -119,7 +120,7 @@ module skd_tod_step (
   wire loop_ok = (loop_amount_reg[93:46] == 48'd0) && (loop_amount_reg[45:16] < active_ns);
   wire pick_host = host_pend_reg;
   wire check_ok = pick_host ? host_ok : loop_ok;
-  wire apply_now = (state_reg == STATE_READY) & tick_early & ~interval_switch;
+  wire apply_now = (state_reg == STATE_READY) & tick_early & ~interval_switch & ~interval_announce;
 
   // NEGATED SHIFT FOR THE PULSE OUTPUTS, TWO HALVES
   wire shift_ns_zero = (new_shift_ns_reg == 30'd0);

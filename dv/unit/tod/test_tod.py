@@ -113,6 +113,7 @@ class TodBench:
                 "grid": int(dut.grid_time.value),
                 "tag": int(dut.epoch_tag.value),
                 "interval": int(dut.interval_us.value),
+                "next": int(dut.interval_next_us.value),
                 "changed": int(dut.interval_changed.value),
                 "pulse": [(pulse >> i) & 1 for i in range(self.n_out)],
                 "fine": [(fine >> (8 * i)) & 0xFF for i in range(self.n_out)],
@@ -251,7 +252,8 @@ class TodBench:
                 return self.cycle
 
     # CHECK
-    def check(self, fields=("time", "tick", "grid", "tag", "interval", "changed", "pulse", "fine")):
+    def check(self, fields=("time", "tick", "grid", "tag", "interval", "next", "changed", "pulse",
+                            "fine")):
         cycles = len(self.rows)
         expected = self.model.run(cycles, self.loop_rate_at)
         for n in range(cycles):
@@ -563,6 +565,113 @@ async def interval_change(dut):
     assert expected[-1]["grid"] % NS_PER_SEC == 0
 
 
+STATUS_INTERVAL_PENDING = 1 << 3
+
+
+async def wait_grid(bench, grid_ns):
+    """Waits for the tick whose grid time is grid_ns into its second; returns its cycle."""
+    for _ in range(40):
+        cycle = await bench.wait_tick()
+        if (int(bench.dut.grid_time.value) >> 16) & 0x3FFFFFFF == grid_ns:
+            return cycle
+    bench.check()
+    raise AssertionError(f"no tick at {grid_ns} ns into a second")
+
+
+async def set_interval_at(bench, us, ack):
+    """An interval write acknowledged in cycle ack."""
+    while bench.cycle < ack - 3:
+        await FallingEdge(bench.dut.clk)
+    assert bench.cycle == ack - 3, f"cycle {bench.cycle} is past the issue cycle {ack - 3}"
+    taken = await bench.write(INTERVAL, us)
+    assert taken == ack, f"acknowledge in cycle {taken}, expected {ack}"
+    bench.model.add(taken, "interval", us)
+
+
+async def check_interval(bench, requested, active, pending):
+    assert await bench.read(INTERVAL) == requested
+    assert await bench.read(INTERVAL_ACTIVE) == active
+    assert bool(await bench.read(STATUS) & STATUS_INTERVAL_PENDING) == pending
+
+
+@cocotb.test()
+async def interval_announce(dut):
+    """A written interval is announced by the last tick before a whole second."""
+    bench = await make_bench(dut, 400000)
+    period = 4800                      # cycles of a 10 us epoch at rate zero
+
+    # one cycle too late for the last tick before the second: waits a second
+    await near_second(bench, intervals=99_990)
+    last = await wait_grid(bench, 999_980_000) + period
+    await set_interval_at(bench, 20, last - 7)
+    assert await bench.wait_tick() == last
+    await FallingEdge(dut.clk)
+    assert int(dut.interval_next_us.value) == 10
+    assert await bench.wait_tick() == last + period
+    assert int(dut.interval_changed.value) == 0 and int(dut.interval_us.value) == 10
+    await check_interval(bench, 20, 10, True)
+
+    # announced at the last tick of the next second, and a step that would be
+    # applied at the announcing tick waits for the tick after the change
+    await bench.wait_tick()
+    await near_second(bench, intervals=99_990)
+    last = await wait_grid(bench, 999_980_000) + period
+    step_ack = await bench.host_step(0, 1, 0, 0)
+    assert last - period < step_ack + 37 <= last
+    assert await bench.wait_tick() == last
+    await FallingEdge(dut.clk)
+    assert int(dut.interval_next_us.value) == 20 and int(dut.interval_us.value) == 10
+    await set_interval_at(bench, 50, last + 50)
+    second = await bench.wait_tick()
+    assert second == last + period
+    assert int(dut.interval_changed.value) == 1 and int(dut.interval_us.value) == 20
+    assert int(dut.interval_next_us.value) == 20
+    after = await bench.wait_tick()
+    await FallingEdge(dut.clk)
+    assert bench.events["step_done"][-1] == after, "step not applied at the tick after the change"
+    await check_interval(bench, 50, 20, True)
+
+    # a write just in time for the last tick before the second replaces the
+    # one still pending
+    await bench.wait_tick()
+    await near_second(bench, intervals=49_990)
+    last = await wait_grid(bench, 999_960_000) + 2 * period
+    await set_interval_at(bench, 100, last - 8)
+    assert await bench.wait_tick() == last
+    await FallingEdge(dut.clk)
+    assert int(dut.interval_next_us.value) == 100
+    await bench.wait_tick()
+    assert int(dut.interval_changed.value) == 1 and int(dut.interval_us.value) == 100
+    await bench.wait_cycles(200)
+    await check_interval(bench, 100, 100, False)
+    bench.check()
+    assert len(bench.model.counts["interval_changed"]) == 2
+
+
+@cocotb.test()
+async def interval_reset_in_change(dut):
+    """Reset between the announcing tick and the change drops the change."""
+    bench = await make_bench(dut, 120000)
+    period = 4800
+    await bench.wait_cycles(random.randrange(1, 3000))
+    await bench.set_interval(100)
+    await near_second(bench, intervals=99_990)
+    last = await wait_grid(bench, 999_980_000) + period
+    assert await bench.wait_tick() == last
+    await bench.wait_cycles(random.randrange(2, period - 10))
+    assert int(dut.interval_next_us.value) == 100
+    bench.check()
+    await bench.restart()
+    assert int(dut.interval_next_us.value) == 10
+    await check_interval(bench, 10, 10, False)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert not bench.model.counts["interval_changed"]
+    assert not any(row["changed"] for row in bench.rows)
+
+
 @cocotb.test()
 async def reset_in_operation(dut):
     bench = await make_bench(dut, 60000)
@@ -732,8 +841,8 @@ async def random_operations(dut):
         await bench.wait_tick()
         await bench.wait_cycles(random.randrange(10, 3000))
     await bench.wait_cycles(200)
-    bench.check(fields=("time", "tick", "grid", "tag", "interval", "changed", "pulse", "fine",
-                        "slewing"))
+    bench.check(fields=("time", "tick", "grid", "tag", "interval", "next", "changed", "pulse",
+                        "fine", "slewing"))
     # skip counters, per output and in total, then cleared by a write
     total = 0
     for index, output in enumerate(bench.model.outputs):

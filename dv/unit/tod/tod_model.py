@@ -13,7 +13,7 @@ INC_DELAY = 31         # a new increment applies from index C + 31
 JOB_GAP = 20           # a tick less than 20 cycles after a taking tick takes nothing
 STEP_DELAY = 7         # a step shows in tod_time from index C + 7
 STEP_READY = 37        # a step applies at the first tick at or after request + 37
-INTERVAL_LEAD = 8      # an interval acked at a is pending for ticks at a + 8 on
+INTERVAL_LEAD = 8      # an interval acked at a is announced by ticks at a + 8 on
 SLEW_LEAD = 8          # a slew or bound acked at a is pending for ticks at a + 8 on
 SLEW_FALL = 15        # tod_slewing falls at C + 15 + n for a slew taken at C
 ENABLE_FIRST = 12      # an output enabled at ack a is examined from index a + 12
@@ -88,6 +88,7 @@ class TodModel:
         self.interval = 10
         self.eps = 100000
         self.pend_interval = None      # (us, eps, from_tick_cycle)
+        self.announced = None          # (us, eps), in force from the next tick
         self.g_cur = 0                 # T frame, ns
         self.g_next = 10000
         self.idx_cur = 0
@@ -95,6 +96,7 @@ class TodModel:
         self.grid_out = 0
         self.tag_out = 0
         self.iv_out = 10
+        self.next_out = 10
         self.host_rate = 0
         self.rate_writes = []          # (ack, value)
         self.rate = 0
@@ -159,6 +161,7 @@ class TodModel:
             row["grid"] = self.grid_out
             row["tag"] = self.tag_out
             row["interval"] = self.iv_out
+            row["next"] = self.next_out
             row["slewing"] = int(n <= self.slewing_until or
                                  any(start <= n for start in self.slew_requests))
             row["pulse"] = [0] * self.n_out
@@ -191,14 +194,14 @@ class TodModel:
     def on_tick(self, n, loop_rate):
         self.changed_now = 0
         switch = False
-        # interval change at a whole second
-        if self.pend_interval is not None and self.idx_next == 0 and n >= self.pend_interval[2]:
+        # interval change at a whole second, announced by the tick before
+        if self.announced is not None and self.idx_next == 0:
             switch = True
         self.g_cur = self.g_next
         self.idx_cur = self.idx_next
         if switch:
-            us, eps, _ = self.pend_interval
-            self.pend_interval = None
+            us, eps = self.announced
+            self.announced = None
             self.interval, self.eps = us, eps
             self.changed_now = 1
             self.counts["interval_changed"].append(n)
@@ -210,8 +213,14 @@ class TodModel:
         self.grid_out = self.g_cur
         self.tag_out = self.tag_of(self.g_cur, self.idx_cur, self.eps)
         self.iv_out = self.interval
+        announce = (self.pend_interval is not None and n >= self.pend_interval[2]
+                    and self.idx_next == 0)
+        if announce:
+            self.announced = self.pend_interval[:2]
+            self.pend_interval = None
+        self.next_out = self.announced[0] if self.announced is not None else self.interval
         # step
-        if not switch:
+        if not switch and not announce:
             self.apply_step(n)
         # rate, bound and slews
         if n - self.last_take >= JOB_GAP:
