@@ -201,11 +201,6 @@ Limitations
   from the tick, so at a change its ensemble time moves by the steering
   fed forward times the difference of the intervals. The product's
   program always carries the ensemble section.
-- The rate and DAC code written in the epoch before an interval change are
-  formed for the old interval and apply over the first interval of the new
-  one, because the program cannot see a pending interval. For that interval
-  the servo's proportional term moves the time by I_new / I_old times its
-  planned share, which after 10 us to 1 ms is a hundred times.
 - The aging fit takes F in steps of 2^-56, so the rounding alone can move
   its slope by up to 3 x 2^-56 / (N I) per second (I in seconds). At a 10
   us interval and N = 64 this is 6.5e-14 per second, so the fit is of use

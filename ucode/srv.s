@@ -8,6 +8,7 @@
         .equ    LS_SRV_ACQ_THRESHOLD, 0x106
         .equ    LS_SRV_INTERVAL, 0x107
         .equ    LS_SRV_STATUS, 0x108
+        .equ    LS_SRV_INTERVAL_NEXT, 0x10B
         .equ    LS_SRV_RATE, 0x110
         .equ    LS_SRV_DAC, 0x111
         .equ    LS_SRV_STEP, 0x112
@@ -95,6 +96,8 @@ servo_ready:
 
 ; TRACKING
 ; v = u 2^48 / I_ns is the error as a fraction of the interval, in 2^-64.
+; I is the interval of the next epoch, over which the rate and code written
+; here apply. It differs from the one in force in the epoch before a change.
 track:
         andi    r8, r35, VALID_E_T
         nop     2
@@ -134,10 +137,11 @@ track_gains:
         br      actuate
 
 ; HOLDOVER
-; F advances by floor(a I_us / 2^32), with a in 2^-96 per us.
+; F advances by floor(a I_us / 2^32), with a in 2^-96 per us and I the
+; interval of the next epoch.
 holdover:
         ld      r8, ST_SLOPE
-        ld      r9, LS_SRV_INTERVAL
+        ld      r9, LS_SRV_INTERVAL_NEXT
         nop     4
         mul     r10, r8.lu, r9.lu, 32
         mul     r11, r8.hs, r9.lu
@@ -254,7 +258,7 @@ servo_init_clear:
 ; Each reciprocal is kept with the value it was taken of and is taken again
 ; only when that value changes.
 cache_interval:
-        ld      r8, LS_SRV_INTERVAL
+        ld      r8, LS_SRV_INTERVAL_NEXT
         ld      r9, ST_I_KEY
         li      r11, 1000
         nop     3

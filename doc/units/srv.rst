@@ -368,3 +368,10 @@ after a change from 1 s in
 mid-block
 worst program run (single member)   698 cycles        bound 3,000
 =================================== ================= ================
+
+The same suite runs the servo across four changes of the interval (1 s,
+500 ms, 1 s, 200 ms and 10 us, tracking and then holdover on a fitted
+slope) and compares the rate and the DAC code of every epoch with the model
+formed with the interval of the next epoch. In each announcing epoch the
+case also checks that the model formed with the interval in force would
+have given a different steering.

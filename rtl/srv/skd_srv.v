@@ -6,6 +6,7 @@ module skd_srv (
     input  wire                       rst,
     input  wire                       epoch_tick,
     input  wire [               19:0] interval_us,
+    input  wire [               19:0] interval_next_us,
     input  wire                       tod_slewing,
     output wire [    `SKD_RATE_W-1:0] loop_rate,
     output wire                       loop_rate_enable,
@@ -54,6 +55,7 @@ module skd_srv (
   localparam [7:0] LS_STATUS = 8'h08;
   localparam [7:0] LS_DAC_CODE = 8'h09;
   localparam [7:0] LS_RATE_READ = 8'h0A;
+  localparam [7:0] LS_INTERVAL_NEXT = 8'h0B;
   localparam [7:0] LS_RATE = 8'h10;
   localparam [7:0] LS_DAC = 8'h11;
   localparam [7:0] LS_STEP = 8'h12;
@@ -136,6 +138,7 @@ module skd_srv (
   reg  [      REG_W-1:0] acq_threshold_reg;
   reg  [      DIV_W-1:0] spi_div_reg;
   reg  [           19:0] interval_reg;
+  reg  [           19:0] interval_next_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -183,6 +186,7 @@ module skd_srv (
       acq_threshold_reg <= RESET_ACQ_THRESHOLD;
       spi_div_reg       <= RESET_SPI_DIV;
       interval_reg      <= 20'd0;
+      interval_next_reg <= 20'd0;
     end else if (epoch_tick) begin
       enable_reg        <= enable_shadow_reg;
       tc_log2_reg       <= tc_log2_shadow_reg;
@@ -195,6 +199,7 @@ module skd_srv (
       acq_threshold_reg <= acq_threshold_shadow_reg;
       spi_div_reg       <= spi_div_shadow_reg;
       interval_reg      <= interval_us;
+      interval_next_reg <= interval_next_us;
     end
   end
 
@@ -395,6 +400,7 @@ module skd_srv (
       LS_SLEW_BOUND: read_value = {16'd0, slew_bound_reg};
       LS_ACQ_THRESHOLD: read_value = {32'd0, acq_threshold_reg};
       LS_INTERVAL: read_value = {44'd0, interval_reg};
+      LS_INTERVAL_NEXT: read_value = {44'd0, interval_next_reg};
       LS_STATUS: read_value = {62'd0, interval_moved_reg, slew_seen};
       LS_DAC_CODE: read_value = {44'd0, request_reg};
       LS_RATE_READ: read_value = {{(DATA_W - `SKD_RATE_W) {rate_reg[`SKD_RATE_W-1]}}, rate_reg};

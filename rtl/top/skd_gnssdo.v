@@ -68,6 +68,7 @@ module skd_gnssdo #(
   wire [          `SKD_TIME_W-1:0] grid_time;
   wire [                      7:0] epoch_tag;
   wire [                     19:0] interval_us;
+  wire [                     19:0] interval_next_us;
   wire                             interval_changed;
   wire                             tod_slewing;
 
@@ -200,6 +201,7 @@ module skd_gnssdo #(
       .grid_time         (grid_time),
       .epoch_tag         (epoch_tag),
       .interval_us       (interval_us),
+      .interval_next_us  (interval_next_us),
       .interval_changed  (interval_changed),
       .tod_slewing       (tod_slewing),
       .hist_rd_en        (hist_rd_en),
@@ -534,6 +536,7 @@ module skd_gnssdo #(
       .rst               (rst),
       .epoch_tick        (epoch_tick),
       .interval_us       (interval_us),
+      .interval_next_us  (interval_next_us),
       .tod_slewing       (tod_slewing),
       .loop_rate         (loop_rate),
       .loop_rate_enable  (loop_rate_enable),

@@ -30,11 +30,20 @@ class ServoModel:
         self.acq_wait = 0
         self.limited = False
 
-    def epoch(self, mode, e_t=None, residual=None, slewing=False):
-        """One epoch. e_t and residual are in fine units (None when invalid).
+    def set_interval(self, interval_us):
+        """The interval in force from this epoch's tick. A change restarts the fit."""
+        if interval_us != self.interval_us:
+            self.fit_values = []
+        self.interval_us = interval_us
+
+    def epoch(self, mode, e_t=None, residual=None, slewing=False, next_interval_us=None):
+        """One epoch. e_t and residual are in fine units (None when invalid), and
+        next_interval_us is the interval over which this epoch's rate and code
+        apply (the one in force when None).
         Returns (rate, dac, step, slew) with step in fine units and slew as (n, rem)."""
         step = slew = None
-        interval_ns = self.interval_us * 1000.0
+        next_us = self.interval_us if next_interval_us is None else next_interval_us
+        interval_ns = next_us * 1000.0
         proportional = 0.0
         integrator = self.integrator
         updated = False
@@ -45,7 +54,7 @@ class ServoModel:
             integrator = self.integrator + v / 2.0 ** (2 * self.m)
             updated = True
         elif mode == HOLDOVER:
-            integrator = self.integrator + self.slope * self.interval_us
+            integrator = self.integrator + self.slope * next_us
         elif mode == ACQUIRE:
             step, slew = self.acquire(residual, slewing)
 

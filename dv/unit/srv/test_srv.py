@@ -33,6 +33,7 @@ REG_SLEW_COUNT = 0x48
 REG_ALU_WORST = 0x14
 
 PM_ALL_VALID = 0xF
+NEXT_INTERVAL_WORD = 0xFFF  # stand-in for the grid's announced interval
 
 
 class ReferenceServo:
@@ -236,6 +237,69 @@ async def test_interval_change_holdover(dut):
                   "(from %.3f), model %.3f ns (from %.3f), slope %.3e per us",
                   end_rtl, hold, start_rtl, end_ref, start_ref, reference.servo.slope)
     assert abs(end_rtl) <= 1.2 * abs(end_ref)
+    await report_cycles(bench, dut)
+
+
+@cocotb.test()
+async def test_terms_across_change(dut):
+    """Every servo term is formed with the interval of the next epoch across changes."""
+    bench = await make_bench(dut)
+    await configure(bench, tc_log2=4, fit_log2=4)
+    model = ServoModel(tc_log2=4, fit_log2=4)
+    rng = np.random.default_rng(11)
+
+    # The last epoch of each phase announces the interval of the next one.
+    phases = [
+        (TRACK, 1_000_000, 20),
+        (TRACK, 500_000, 4),
+        (HOLDOVER, 1_000_000, 3),
+        (HOLDOVER, 200_000, 3),
+        (HOLDOVER, 10, 2),
+    ]
+    announcing = 0
+    for number, (mode, interval_us, epochs) in enumerate(phases):
+        following = phases[number + 1][1] if number + 1 < len(phases) else interval_us
+        dut.interval_us.value = interval_us
+        model.set_interval(interval_us)
+        for index in range(epochs):
+            next_us = following if index == epochs - 1 else interval_us
+            await bench.put({NEXT_INTERVAL_WORD: next_us})
+            valid = mode != HOLDOVER
+            e_t = int(round((30.0 + rng.normal(0.0, 5.0)) * 65536)) if valid else None
+            words = {
+                stat_bench.LS_PM_VALID: PM_ALL_VALID if valid else 0,
+                stat_bench.LS_PM_X_AG: 0,
+                stat_bench.LS_PM_X_AB: 0,
+                stat_bench.LS_PM_X_BG: 0,
+                stat_bench.LS_PM_E_T: e_t or 0,
+                stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
+                stat_bench.LS_GREF_RESIDUAL: e_t or 0,
+                stat_bench.LS_GREF_OFFSET: e_t or 0,
+            }
+            stale = copy.deepcopy(model)
+            rate_stale, dac_stale, _, _ = stale.epoch(mode, e_t, e_t, False)
+            rate_ref, dac_ref, _, _ = model.epoch(mode, e_t, e_t, False, next_interval_us=next_us)
+            rate, _ = await bench.epoch(words)
+            dac = int(dut.u_srv.request_reg.value)
+            where = f"{interval_us} us epoch {index} (next {next_us} us)"
+            if next_us != interval_us:
+                # steering of rate and code together, in 2^-48
+                apart = (rate_stale - rate_ref) + (dac_stale - dac_ref) * model.g * 2.0**48
+                announcing += 1
+                dut._log.info("%s, mode %d: rate %d DAC %#x, model %d %#x, with the interval "
+                              "in force %d %#x", where, mode, rate, dac, rate_ref, dac_ref,
+                              rate_stale, dac_stale)
+                assert abs(apart) > 100, "case does not tell the two intervals apart"
+            if dac != dac_ref:
+                # Near an integer quotient either code conforms, and the rate follows it.
+                quotient = -model.integrator / model.g
+                margin = 5e-6 / (next_us * 1000.0 * model.g)
+                assert abs(quotient - round(quotient)) <= margin and abs(dac - dac_ref) == 1, (
+                    f"{where}: DAC {dac:#x}, model {dac_ref:#x}")
+                rate_ref += round(model.g * (dac_ref - dac) * 2.0**48)
+            assert abs(rate - rate_ref) <= 2, f"{where}: rate {rate}, model {rate_ref}"
+    assert model.slope != 0.0, "case must hold over on a fitted slope"
+    assert announcing == len(phases) - 1
     await report_cycles(bench, dut)
 
 

@@ -48,6 +48,7 @@ module skd_stat_tb #(
   localparam REG_W = `SKD_REG_DATA_W;
   localparam STAND_IN_WORDS = 128;
   localparam [`SKD_LS_ADDR_W-1:0] STAND_IN_BASE = `SKD_LS_BASE_GREF;
+  localparam [`SKD_LS_ADDR_W-1:0] NEXT_INTERVAL_WORD = 12'hFFF;
 
   wire [DATA_W-1:0] ls_wdata;
   wire [DATA_W-1:0] ls_rdata;
@@ -62,6 +63,23 @@ module skd_stat_tb #(
 
   assign ls_rdata  = ls_rdata_srv | ls_rdata_avar | ls_rdata_ens | ls_rdata_stand_in;
   assign reg_rdata = rdata_alu | rdata_srv | rdata_avar | rdata_ens;
+
+  // NEXT INTERVAL STAND-IN
+  // The epoch grid announces a change of the interval one tick ahead. A test
+  // stands in for it by writing word 0xFFF before the announcing tick, and
+  // zero there leaves the servo on the interval in force.
+  wire next_interval_write = tb_write && (tb_addr == NEXT_INTERVAL_WORD);
+  reg [19:0] next_interval_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      next_interval_reg <= 20'd0;
+    end else if (next_interval_write) begin
+      next_interval_reg <= tb_data[19:0];
+    end
+  end
+
+  wire [19:0] interval_next_us = (next_interval_reg != 20'd0) ? next_interval_reg : interval_us;
 
   skd_alu u_alu (
       .clk          (clk),
@@ -88,6 +106,7 @@ module skd_stat_tb #(
       .rst               (rst),
       .epoch_tick        (epoch_tick),
       .interval_us       (interval_us),
+      .interval_next_us  (interval_next_us),
       .tod_slewing       (tod_slewing),
       .loop_rate         (loop_rate),
       .loop_rate_enable  (loop_rate_enable),
@@ -177,7 +196,7 @@ module skd_stat_tb #(
   reg [DATA_W-1:0] rdata_reg;
 
   always @(posedge clk) begin
-    if (tb_write) begin
+    if (tb_write && !next_interval_write) begin
       words_reg[tb_addr[6:0]-STAND_IN_BASE[6:0]] <= tb_data;
     end else if (ls_wr && ls_hit) begin
       words_reg[ls_index] <= ls_wdata;
