@@ -32,7 +32,7 @@ class ServoConfig:
 
 class ServoResult:
     __slots__ = ("dac", "rate", "step", "slew", "updated", "clamped", "mode", "quotient",
-                 "steering", "frequency_a", "dac_prev", "interval_changed")
+                 "steering", "frequency_a", "dac_prev", "interval_changed", "interval_next")
 
     def __init__(self):
         self.step = None                         # fine units
@@ -100,10 +100,12 @@ class Servo:
         rate = math.floor((result.steering - frequency) * 2.0 ** 48 + 0.5)
         return max(RATE_MIN, min(RATE_MAX, rate))
 
-    def near_boundary(self, result, interval_ns, time_ns=5e-6):
+    def near_boundary(self, result, interval_ns=None, time_ns=5e-6):
         # The program tracks this model to a few fs of time per interval, so
         # its integrator may differ by time_ns / I, and a quotient that close
-        # to an integer may floor either way.
+        # to an integer may floor either way. I is the run's next interval.
+        if interval_ns is None:
+            interval_ns = result.interval_next
         margin = time_ns / interval_ns / self.config.gain
         return abs(result.quotient - round(result.quotient)) <= margin
 
@@ -117,11 +119,15 @@ class Servo:
         self.interval_us = interval_us
 
     def epoch(self, mode, error, error_valid, residual, residual_valid, slewing,
-              interval_ns, freq_a=None):
+              interval_ns, freq_a=None, interval_next_ns=None):
         """mode: GNSS reference mode, error: e_T (fine), residual: e (fine),
         interval_ns: the interval in force at this epoch's tick, freq_a: A
         against the ensemble (fraction), by default the single-member
-        ensemble's g (D_prev - D_base)."""
+        ensemble's g (D_prev - D_base), interval_next_ns: the interval that
+        the next tick puts in force, by default the one in force. The rate
+        and code of this run apply over the next epoch, so v, P and both
+        integrator steps are formed with interval_next_ns, and only the fit
+        uses interval_ns."""
         config = self.config
         g = config.gain
         m = config.tc_log2
@@ -135,16 +141,20 @@ class Servo:
         interval_us = int(round(interval_ns / 1000.0))
         result.interval_changed = interval_us != self.interval_us
         self.idle(interval_ns)
+        if interval_next_ns is None:
+            interval_next_ns = interval_ns
+        next_us = int(round(interval_next_ns / 1000.0))
+        result.interval_next = interval_next_ns
 
         proportional = 0.0
         tracking = mode == TRACKING and error_valid and not slewing
         if tracking:
             u = max(-(1 << 31), min((1 << 31) - 1, error))
-            v = u / (FINE * interval_ns)
+            v = u / (FINE * interval_next_ns)
             proportional = v / 2.0 ** (m - 1)
             proposed = self.integrator + v / 2.0 ** (2 * m)
         elif mode == HOLDOVER:
-            proposed = self.integrator + self.slope * interval_us
+            proposed = self.integrator + self.slope * next_us
         else:
             proposed = self.integrator
 
