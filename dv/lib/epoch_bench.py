@@ -69,6 +69,7 @@ class EpochRun:
         self.coarse_start = coarse_start
         self.interval_us = 10
         self.interval_pending = None         # (interval, ack cycle)
+        self.interval_announced = None       # in force from the next tick
         self.step_pending = None             # (seconds, intervals, remainder, ack, onto UTC)
         self.whole_offset = 0                # ToD grid time less the UTC grid time of a pulse
         self.tick = None
@@ -167,7 +168,9 @@ class EpochRun:
     # GRID
     def next_tick(self):
         """Cycle and grid time of the next tick, whether it changes the
-        interval and whether it applies a step, which moves the grid time."""
+        interval, whether it announces a change for the tick after it, and
+        whether it applies a step, which moves the grid time. A tick that
+        changes or announces applies no step."""
         tod = self.stamp.tod
         interval_fine = self.interval_us * 65_536_000
         grid = self.grid + interval_fine
@@ -177,14 +180,21 @@ class EpochRun:
             self.rate = self.rate_next
             self.rate_next = None
             tod.set_rate(tick, self.rate)
-        changed = stepped = False
-        if (self.interval_pending and self.interval_pending[1] + 8 <= tick
-                and grid % FINE_PER_S == 0):
-            self.interval_us = self.interval_pending[0]
-            self.interval_pending = None
+        changed = announced = stepped = False
+        if self.interval_announced is not None:
+            self.interval_us = self.interval_announced
+            self.interval_announced = None
             tod.interval_us = self.interval_us
+            interval_fine = self.interval_us * 65_536_000
             changed = True
-        elif self.step_pending and self.step_pending[3] + 37 <= tick:
+        # A tick whose next grid time is a whole second announces a pending
+        # interval, which the following tick puts in force.
+        pending = self.interval_pending
+        if pending and pending[1] + 8 <= tick and (grid + interval_fine) % FINE_PER_S == 0:
+            self.interval_announced = pending[0]
+            self.interval_pending = None
+            announced = True
+        elif self.step_pending and self.step_pending[3] + 37 <= tick and not changed:
             seconds, intervals, remainder, _, onto_utc = self.step_pending
             self.step_pending = None
             tod.step(tick, seconds, intervals, remainder)
@@ -193,7 +203,7 @@ class EpochRun:
             grid += moved
             if not onto_utc:
                 self.whole_offset += moved
-        return tick, grid, changed, stepped
+        return tick, grid, changed, announced, stepped
 
     # RECEIVER AND HOST CORRECTIONS
     def send_pulse(self, grid):
@@ -216,7 +226,7 @@ class EpochRun:
         """Runs to the next tick and checks its decision and phase set."""
         bench = self.bench
         previous = self.tick
-        tick, grid, changed, stepped = self.next_tick()
+        tick, grid, changed, announced, stepped = self.next_tick()
         # The pulse of the coming epoch is known once the step and the
         # interval of its tick are, and its correction goes ahead of it.
         if send:
@@ -226,8 +236,9 @@ class EpochRun:
         self.tick, self.grid = tick, grid
         self.set_count += 1
         result = self.reference.epoch(tick, previous, interval_us=self.interval_us, grid=grid)
+        interval_next = self.interval_announced if announced else self.interval_us
         result.update(tick=tick, grid=grid, interval=self.interval_us, changed=changed,
-                      stepped=stepped)
+                      announced=announced, interval_next=interval_next, stepped=stepped)
         self.results.append(result)
         await self._check_reference(result, label)
         await self._check_phases(result, label)
@@ -331,7 +342,8 @@ class EpochRun:
         error_valid = bool(result["flags"] & ET_VALID)
         outcome = self.servo.epoch(result["mode"], result["oc"] if error_valid else 0,
                                    error_valid, result["residual"], result["valid"], False,
-                                   result["interval"] * 1000.0, result["freq_a"])
+                                   result["interval"] * 1000.0, result["freq_a"],
+                                   result["interval_next"] * 1000.0)
         if outcome.step is not None or outcome.slew is not None:
             self.failures.append(f"{where}: the model's servo asks for a step or slew")
         self.rate_next = outcome.rate
