@@ -28,6 +28,9 @@ class ChangePlant:
     def interval_ns(self, epoch):
         return self.intervals_us[epoch] * 1000.0
 
+    def interval_next_ns(self, epoch):
+        return self.interval_ns(min(epoch + 1, len(self.intervals_us) - 1))
+
     def measured(self, epoch):
         return int(round((self.x[epoch] + self.gnss[epoch]) * FINE))
 
@@ -39,8 +42,9 @@ class ChangePlant:
 
 
 def run_change_model(plant, modes, config, servo_class=Servo):
-    """Closed loop of the float64 servo on the plant, each run formed with
-    the interval in force at its tick."""
+    """Closed loop of the float64 servo on the plant. Each run forms its
+    terms with the interval of the epoch after it, over which its rate and
+    code apply, and its fit with the interval in force at its tick."""
     servo = servo_class(config)
     results = []
     in_force = (config.dac_base, 0, 0.0)
@@ -50,7 +54,8 @@ def run_change_model(plant, modes, config, servo_class=Servo):
         valid = mode != HOLDOVER
         error = plant.measured(epoch)
         result = servo.epoch(mode, error, valid, error, valid and mode == ACQUISITION,
-                             False, plant.interval_ns(epoch))
+                             False, plant.interval_ns(epoch),
+                             interval_next_ns=plant.interval_next_ns(epoch))
         in_force = (result.dac, result.rate, time_change(result, config))
         results.append(result)
     return plant, results

@@ -17,6 +17,7 @@ SRV_LOOP = 0x04
 CYCLES_PER_EPOCH = 1600
 FRAME_CYCLES = 240                   # 49 half periods of 4 cycles and margin
 CHANGE_EPOCH = 400                   # 16 epochs into the seventh fit block
+NEXT_INTERVAL_WORD = 0xFFF           # interval_next_us stand-in, 0 follows interval_us
 
 
 async def configure(harness, config):
@@ -27,6 +28,12 @@ async def configure(harness, config):
 def interval_ns(plant, epoch):
     if isinstance(plant, ChangePlant):
         return plant.interval_ns(epoch)
+    return plant.interval
+
+
+def interval_next_ns(plant, epoch):
+    if isinstance(plant, ChangePlant):
+        return plant.interval_next_ns(epoch)
     return plant.interval
 
 
@@ -41,12 +48,14 @@ async def run_design(dut, plant, modes, config):
     await configure(harness, config)
 
     shadow = Servo(config)
+    stand_in = 0
     mismatches = []
     rates = []
     expected_results = []
     for epoch, mode in enumerate(modes):
         interval = interval_ns(plant, epoch)
         changed = epoch and interval != interval_ns(plant, epoch - 1)
+        interval_next = interval_next_ns(plant, epoch)
         harness.interval_us = int(interval / 1000)
         await harness.tick(interval_changed=changed)
         if epoch:
@@ -58,8 +67,7 @@ async def run_design(dut, plant, modes, config):
             code = dac.frames[epoch][2]
             last = expected_results[-1]
             if code != last.dac:
-                if (abs(code - last.dac) == 1
-                        and shadow.near_boundary(last, interval_ns(plant, epoch - 1))):
+                if abs(code - last.dac) == 1 and shadow.near_boundary(last):
                     # Either floor is within the program's accuracy. Follow
                     # the design's code and check its rate against it.
                     shadow.dac_prev = code
@@ -83,11 +91,18 @@ async def run_design(dut, plant, modes, config):
                                   f"of the block and slope {shadow.slope}")
         words = phase_words(0, 0, 0, 0, e_t=error, e_t_valid=valid, mode=mode,
                             pulse=valid, residual=error)
+        if epoch + 1 < len(modes):
+            # The announcement for the next tick goes in ahead of it.
+            upcoming = interval_next_ns(plant, epoch + 1)
+            announced = 0 if upcoming == interval_ns(plant, epoch + 1) else int(upcoming / 1000)
+            if announced != stand_in:
+                words[NEXT_INTERVAL_WORD] = announced
+                stand_in = announced
         await harness.run(words)
         rate = signed(int(dut.loop_rate.value), 32)
         rates.append(rate)
         expected_results.append(shadow.epoch(mode, error, valid, error, False, False,
-                                             interval))
+                                             interval, interval_next_ns=interval_next))
         if not int(dut.loop_rate_enable.value):
             mismatches.append(f"epoch {epoch}: loop_rate_enable low")
     if dac.errors:
@@ -179,6 +194,7 @@ async def test_holdover_across_change(dut):
 @cocotb.test()
 async def test_change_runs(dut):
     # The case across a change run by run: DAC code and rate of every run
-    # against the model fed the same inputs and the interval of its tick.
+    # against the model fed the same inputs, the interval of its tick and
+    # the interval that the next tick puts in force.
     _, _, mismatches = await scenario(dut, "change", 460, 500, 15, change_intervals())
     assert not mismatches, "\n".join(mismatches[:20])
