@@ -202,6 +202,65 @@ async def interval_round_trip(dut, seed, interval_us, epochs_at_interval, epochs
     return run
 
 
+async def late_write(dut, seed, interval_us, epochs_before=4):
+    """A write of the interval after the tick before the first whole
+    second, which announces nothing, so the interval in force stays 10 us
+    at that second. The host then steps the ToD by whole intervals to
+    `epochs_before` epochs before the next second, where the change is
+    announced and made. The servo runs from lock, proportional only, and
+    every tick is compared with the model of the grid."""
+    per_second = 100_000
+    watchdog = ((SECOND_EPOCH + epochs_before + 12) * INTERVAL_CYCLES
+                + 4 * interval_us * 480)
+    utc_fraction_ps = 1e12 - SECOND_EPOCH * INTERVAL_PS + 1234.5
+    run = EpochRun(dut, seed, utc_fraction_ps, LEAD_PS, watchdog, with_b=False)
+    await run.start()
+
+    # LOCK AT 10 US
+    while run.results[-1]["mode"] != TRACKING:
+        await run.epoch(label="acquisition")
+        if len(run.results) > SECOND_EPOCH - 4:
+            raise AssertionError(f"no lock before the whole second: {summary(run)}")
+    await run.enable_servo(SERVO)
+    while len(run.results) < SECOND_EPOCH - 1:
+        await run.epoch(label="10 us")
+
+    # WRITE AFTER THE LAST TICK BEFORE THE SECOND
+    await run.request_interval(interval_us)
+    result = await run.epoch(label="whole second")
+    if result["changed"] or run.results[-2]["announced"] or result["interval"] != 10:
+        run.failures.append(f"the model changed the interval at the first second: "
+                            f"{summary(run)[-2:]}")
+    if not await run.tod_status() & INTERVAL_PENDING:
+        run.failures.append("interval request not pending after the first second")
+
+    # TO THE NEXT SECOND
+    await run.request_step(0, per_second - epochs_before - 1, 0)
+    while not run.results[-1]["changed"]:
+        await run.epoch(label="10 us after the step")
+        if len(run.results) > SECOND_EPOCH + epochs_before + 4:
+            break
+    for _ in range(2):
+        await run.epoch(label=f"{interval_us} us")
+
+    run.check_dac_frames()
+    await run.check_counters()
+    changes = [index for index, result in enumerate(run.results) if result["changed"]]
+    announced = [index for index, result in enumerate(run.results) if result["announced"]]
+    planned = SECOND_EPOCH + epochs_before
+    if changes != [planned] or announced != [planned - 1]:
+        run.failures.append(f"change announced at results {announced} and made at {changes}, "
+                            f"planned {planned - 1} and {planned}")
+    if run.results[-1]["interval"] != interval_us:
+        run.failures.append(f"interval {run.results[-1]['interval']} us at the end")
+    locked = next(index for index, result in enumerate(run.results)
+                  if result["mode"] == TRACKING)
+    modes = [result["mode"] for result in run.results[locked:]]
+    if any(mode != TRACKING for mode in modes):
+        run.failures.append(f"model lost lock: modes {modes}")
+    return run
+
+
 def loop_checks(run, frames):
     """Sanity of the closed-loop case on the model's side: the DAC moved,
     B carried weight across the changes and no member was dropped. The
