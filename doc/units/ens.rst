@@ -321,8 +321,9 @@ count 0x406, and the interval 0x304, which is E_new) and the servo words g
 in r42. It clobbers r1 to r31 and r48 to r63. It keeps E_old and its
 reciprocal in the scratch words and forms the reciprocal again only when
 the interval has changed. With the Allan and servo sections the whole
-program took at most 2,705 cycles, in the epoch where every Allan level is
-due and B steps (``make unit-avar``, budget run).
+program took at most 2,761 cycles, in the epoch where every Allan level is
+due, B steps and a change of the interval is announced (``make unit-avar``,
+budget run).
 
 Configuration registers are shadowed and reach the program at the next tick
 (doc/regs/ens.rst).

@@ -14,6 +14,7 @@ from testbench import start_watchdog  # noqa: E402
 BOUND = 3000
 ALL_DUE = 8192  # epoch at which level 16, and so every level, is due
 RUN_BEFORE = 24  # program runs that lead up to it, so the finalizes have pairs
+NEXT_INTERVAL_WORD = 0xFFF  # stand-in for the grid's announced interval
 
 
 def words(x_ag, x_bg):
@@ -31,7 +32,8 @@ def words(x_ag, x_bg):
 
 @cocotb.test()
 async def worst_epoch_within_budget(dut):
-    """The whole program where all 17 levels are due and B steps, within 3,000 cycles."""
+    """The whole program where all 17 levels are due, B steps and a change of the
+    interval is announced, within 3,000 cycles."""
     start_watchdog(dut.clk, 600000)
     bench = StatBench(dut)
     await bench.start(interval_us=10)
@@ -55,6 +57,8 @@ async def worst_epoch_within_budget(dut):
         phase_b += -0.2 + rng.normal(0.0, 0.002)
         if epoch == ALL_DUE:
             phase_b += 50.0  # B steps: a drop decided by GNSS and a second weighting
+            # The tick announces 20 us, so the servo takes a new reciprocal.
+            await bench.put({NEXT_INTERVAL_WORD: 20})
         x_ag = round((phase_a - gnss) * 65536)
         x_bg = round((phase_b - gnss) * 65536)
         _, cycles = await bench.epoch(words(x_ag, x_bg))

@@ -47,9 +47,11 @@ class ReferenceServo:
     def set_interval(self, interval_us):
         self.interval_us = interval_us
 
-    def epoch(self, mode, e_t=None, residual=None, slewing=False):
+    def epoch(self, mode, e_t=None, residual=None, slewing=False, next_interval_us=None):
+        next_us = self.interval_us if next_interval_us is None else next_interval_us
         result = self.servo.epoch(mode, e_t or 0, e_t is not None, residual or 0,
-                                  residual is not None, slewing, self.interval_us * 1000.0)
+                                  residual is not None, slewing, self.interval_us * 1000.0,
+                                  interval_next_ns=next_us * 1000.0)
         slew = None if result.slew is None else (result.slew[1], result.slew[2])
         return result.rate, result.dac, result.step, slew
 
@@ -74,10 +76,14 @@ class Loop:
         self.slew_left_ref = 0
         self.slewing_last_ref = False
 
-    async def run(self, epochs, mode=TRACK, white_fm=None, gnss=None, interval_us=None):
+    async def run(self, epochs, mode=TRACK, white_fm=None, gnss=None, interval_us=None,
+                  announce=None):
+        """With `announce` the last epoch of the run is the one before a change
+        to that interval, and its tick announces it."""
         bench = self.bench
         if interval_us is not None:
             # in force from the next tick, over the interval that tick opens
+            await bench.put({NEXT_INTERVAL_WORD: 0})
             bench.dut.interval_us.value = interval_us
             self.model.set_interval(interval_us)
             self.rtl.interval_ns = self.ref.interval_ns = interval_us * 1000.0
@@ -96,6 +102,10 @@ class Loop:
             self.slew_left_rtl = max(0, self.slew_left_rtl - 1)
             self.slew_left_ref = max(0, self.slew_left_ref - 1)
 
+            next_us = None
+            if announce is not None and index == epochs - 1:
+                next_us = announce
+                await bench.put({NEXT_INTERVAL_WORD: announce})
             valid = mode != HOLDOVER
             x_ag, e_t = self.rtl.measure(gn[index])
             words = {
@@ -120,7 +130,7 @@ class Loop:
             # a slew seen since the previous tick counts
             self.pending_ref = self.model.epoch(
                 mode, e_t_ref if valid else None, e_t_ref if valid else None,
-                slewing_ref or self.slewing_last_ref)
+                slewing_ref or self.slewing_last_ref, next_interval_us=next_us)
             self.slewing_last_ref = slewing_ref
 
             self.rtl.dac = bench.dac.code if bench.dac.code is not None else self.rtl.dac
@@ -222,7 +232,7 @@ async def test_interval_change_holdover(dut):
     loop = Loop(bench, reference, plant)
 
     # five blocks of 32 at 1 s, then the change half way into the sixth
-    await loop.run(before, white_fm=white_fm[:before], gnss=gnss[:before])
+    await loop.run(before, white_fm=white_fm[:before], gnss=gnss[:before], announce=500_000)
     slope_before = reference.servo.slope
     await loop.run(after, white_fm=white_fm[before:before + after],
                    gnss=gnss[before:before + after], interval_us=500_000)
