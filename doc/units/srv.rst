@@ -363,11 +363,11 @@ steady-state rms time error, tau =  0.564 ns          0.564 ns
 16, 2 ns GNSS noise, 400 epochs
 time error after 500 epochs of      16.73 ns          16.73 ns
 holdover, 4e-14 aging per epoch
-time error after 500 epochs of      -2.70 ns          -2.70 ns
+time error after 500 epochs of      -2.59 ns          -2.59 ns
 holdover at 500 ms, same aging,
-after a change from 1 s in
-mid-block
-worst program run (single member)   698 cycles        bound 3,000
+after an announced change from
+1 s in mid-block
+worst program run (single member)   691 cycles        bound 3,000
 =================================== ================= ================
 
 The same suite runs the servo across four changes of the interval (1 s,
