@@ -6,7 +6,7 @@ from epoch_bench import AB_VALID, AG_ORIGIN, AG_VALID, BG_VALID, EpochRun
 from gnss_bench import INTERVAL_CYCLES, INTERVAL_PS
 from gref import TRACKING
 from servo import ServoConfig
-from timebase import signed
+from timebase import P_PS, signed
 from top_bench import ALU, AVAR, ENS
 
 LEAD_PS = 40_000.0
@@ -109,6 +109,17 @@ class EnsembleEpochRun(EpochRun):
         self.ensemble_records.append((result["tick"], result["interval"], round(phase * 1e3, 4),
                                       round(ensemble.x0 * 1e3, 4), weights, list(ensemble.w)))
         return freq_a
+
+
+def filler_events(run, first_cycle, last_cycle, spacing=INTERVAL_CYCLES):
+    """An event on user channel 0 halfway between 10 us grid points, so
+    that records leave the reorder buffer at least every 10 us. The
+    release-order assertion of its checker compares each released key with
+    the one before, and keys compare only within 32.768 us, so without B
+    an interval above that fires it on two GNSS records in a row."""
+    clock = run.stamp.clock
+    for cycle in range(first_cycle - first_cycle % spacing + spacing // 2, last_cycle, spacing):
+        run.stamp.driver.pin_event(0, clock.edge_time(cycle) + 0.5 * P_PS)
 
 
 def frequency_tolerance(config, epochs):

@@ -2,6 +2,7 @@ from board import Interpolator
 from epoch_bench import ET_VALID, EpochRun
 from gnss_bench import INTERVAL_CYCLES, INTERVAL_PS
 from gref import TRACKING
+from interval_case import filler_events
 from servo import ServoConfig
 from timebase import CODES, P_PS
 from top_bench import SRV
@@ -103,13 +104,15 @@ async def proportional_across_change(dut, seed, interval_us, epochs_after=2):
     watchdog = (SECOND_EPOCH + 8) * INTERVAL_CYCLES + 2 * cycles_after
     utc_fraction_ps = 1e12 - SECOND_EPOCH * INTERVAL_PS + 1234.5
     run = EpochRun(dut, seed, utc_fraction_ps, LEAD_PS, watchdog, a_offset=A_OFFSET,
-                   with_b=False)
+                   user_channels=True, with_b=False)
     # Uniform bins, so that the linear table of a fresh reset has no
     # integral error and each record is off by less than one bin.
     for channel in range(run.bench.n_ch):
         run.stamp.interpolators[channel] = Interpolator(seed=channel, spread=0.0)
     run.stamp.clock.efc_gain = EFC_GAIN / 2.0 ** 64
     await run.start()
+    last_cycle = SECOND_EPOCH * INTERVAL_CYCLES + (epochs_after + 1) * interval_us * 480
+    filler_events(run, run.bench.cycles.now() + 1000, last_cycle)
 
     # LOCK AND SERVO
     while run.results[-1]["mode"] != TRACKING:
