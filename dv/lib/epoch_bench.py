@@ -10,6 +10,7 @@ from top_bench import CSR, PM, SRV, TOD, TopBench
 
 FINE_PER_S = 10**9 * 65_536
 COUNT_MASK = (1 << 32) - 1
+STEP_GAP = 1024                      # cycles between applied steps (time-of-day notes, Steps)
 READ_AFTER_TICK = CLOSE + 300        # decision and program start are both done
 
 # REGISTERS
@@ -71,6 +72,7 @@ class EpochRun:
         self.interval_pending = None         # (interval, ack cycle)
         self.interval_announced = None       # in force from the next tick
         self.step_pending = None             # (seconds, intervals, remainder, ack, onto UTC)
+        self.last_step = None                # tick cycle of the last applied step
         self.whole_offset = 0                # ToD grid time less the UTC grid time of a pulse
         self.tick = None
         self.grid = None
@@ -194,10 +196,12 @@ class EpochRun:
             self.interval_announced = pending[0]
             self.interval_pending = None
             announced = True
-        elif self.step_pending and self.step_pending[3] + 37 <= tick and not changed:
+        elif (self.step_pending and self.step_pending[3] + 37 <= tick and not changed
+              and (self.last_step is None or self.last_step + STEP_GAP <= tick)):
             seconds, intervals, remainder, _, onto_utc = self.step_pending
             self.step_pending = None
             tod.step(tick, seconds, intervals, remainder)
+            self.last_step = tick
             stepped = True
             moved = seconds * FINE_PER_S + intervals * interval_fine
             grid += moved
