@@ -153,8 +153,11 @@ the product. Each entry says what is left open.
   cycle of that boundary may be counted differently by the model and the
   design.
 - The servo across an interval change is compared with its model at the
-  top only from 10 us to 20 us, without B and with no completed aging fit
-  before the change (``make top-loop``, ``test_servo_across_change``). A
+  top from 10 us to 20 us (``make top-loop``, ``test_servo_across_change``)
+  and from 10 us to 100 us with tau = 16, where the proportional term's
+  move over the first new interval is checked against the specification
+  (``make top-interval``, ``test_interval_100us_proportional``). Both run
+  without B and with no completed aging fit before the change. A
   fitted slope carried across a change and 500 epochs of holdover after it
   are tested on the servo and sequencer alone (``make top-stat_servo``, 1 s
   to 100 ms), and at the top only in a case outside CI (``make top-loop
