@@ -77,6 +77,7 @@ module skd_dnl_swap_formal (
       .TABLE_ADDR_W(ADDR_W)
   ) u_table (
       .clk         (clk),
+      .rst         (rst),
       .lookup_valid(lookup_valid),
       .lookup_bank (lookup_bank),
       .lookup_addr (lookup_addr),

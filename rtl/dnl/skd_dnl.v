@@ -191,6 +191,7 @@ module skd_dnl #(
       .TABLE_ADDR_W(TABLE_ADDR_W)
   ) u_table (
       .clk         (clk),
+      .rst         (rst),
       .lookup_valid(lookup_valid),
       .lookup_bank (lookup_bank),
       .lookup_addr (lookup_addr),

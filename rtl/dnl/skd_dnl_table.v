@@ -7,6 +7,7 @@ module skd_dnl_table #(
     parameter TABLE_ADDR_W = $clog2(N_CH) + CODE_W
 ) (
     input wire clk,
+    input wire rst,
 
     // RECORD LOOKUP
     input  wire                    lookup_valid,
@@ -51,7 +52,9 @@ module skd_dnl_table #(
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
-      wire bank_en = lookup_on[b] | host_on[b] | build_on[b];
+      // The requests come from flops that the first reset edge has not yet
+      // cleared, so reset holds the banks idle.
+      wire bank_en = (lookup_on[b] | host_on[b] | build_on[b]) & ~rst;
       wire bank_write = ~lookup_on[b] & (host_on[b] ? host_write : build_on[b]);
       wire [TABLE_ADDR_W-1:0] bank_addr = lookup_on[b] ? lookup_addr :
           host_on[b] ? host_addr : build_addr;
