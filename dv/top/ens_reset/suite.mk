@@ -1,6 +1,18 @@
 # The whole block on a 10 us epoch with every ensemble and Allan register at
 # its reset value. The cases run on the loop harness, so they live with it.
+# make test runs the short form of each case (60 to 64 epochs). The long
+# forms (240, 80 and 120 epochs) run with make top-ens_reset VARIANTS=long
+# (small build) or VARIANTS=long-large, outside CI.
 include dv/top/top.mk
 
 TEST_DIR := dv/top/loop
 TIMEOUT  := 1800
+
+ifneq ($(filter long long-large,$(VARIANT)),)
+export ENS_RESET_LENGTH := long
+PARAMS  := N_IN=4 N_OUT=2 N_TAU=11
+TIMEOUT := 7200
+endif
+ifeq ($(VARIANT),long-large)
+PARAMS := N_IN=16 N_OUT=8 N_TAU=17
+endif

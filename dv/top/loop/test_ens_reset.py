@@ -1,4 +1,5 @@
 import math
+import os
 
 import cocotb
 
@@ -26,8 +27,19 @@ FLOOR_BITS = 0x0D80_0000
 MIN_PAIRS = 32
 LAG_PS = -300e3
 WHITE_FM = (1e-8, 2e-7)                # A and B, the levels of the Allan suite at 10 us
-STEP_EPOCH = 80                        # epoch of the run at which B steps
 B_STEP = 2e-5                          # 200 ps per epoch at 10 us
+
+# RUN LENGTHS
+# Epochs of the noise, quiet-pair and B-step cases and the epoch at which B
+# steps. make test runs the short set, which still leaves at least 20
+# epochs on measured variances (MIN_PAIRS is reached near epoch 33) and
+# steps B once they are in use. The long variant runs the full set.
+LENGTHS = {
+    "short": {"noise": 60, "quiet_pair": 60, "b_step": 64, "step_epoch": 40},
+    "long": {"noise": 240, "quiet_pair": 80, "b_step": 120, "step_epoch": 80},
+}
+LENGTH = LENGTHS[os.environ.get("ENS_RESET_LENGTH", "short")]
+STEP_EPOCH = LENGTH["step_epoch"]
 
 
 def weight_tolerance(weights):
@@ -127,9 +139,10 @@ def reach(run, floored, epochs_after=20):
 @cocotb.test()
 async def test_reset_values_noise(dut):
     # White GNSS noise of 30 ps, white FM on A and B and the bins of every
-    # reading over 240 epochs, 200 of them past MIN_PAIRS. The step test
-    # must drop no member, while the hat of A sits at FLOOR in many epochs.
-    epochs = 240
+    # reading, most epochs past MIN_PAIRS (200 of 240 in the long run). The
+    # step test must drop no member, while the hat of A sits at FLOOR in
+    # many epochs.
+    epochs = LENGTH["noise"]
     run = ResetRun(dut, 501, epochs)
     await run.start()
     await check_reset_values(run)
@@ -148,7 +161,7 @@ async def test_reset_values_quiet_pair(dut):
     # keep their place against A's clock for hundreds of epochs, so x_AB
     # reads the same bin every epoch and both level-0 hats sit at FLOOR.
     # The only noise is the receiver's 30 ps. No member may be dropped.
-    epochs = 80
+    epochs = LENGTH["quiet_pair"]
     run = ResetRun(dut, 503, epochs, white_fm=(0.0, 0.0))
     await run.start()
     await check_reset_values(run)
@@ -162,7 +175,7 @@ async def test_reset_values_quiet_pair(dut):
 
 
 async def b_step_case(dut, seed):
-    epochs = 120
+    epochs = LENGTH["b_step"]
     run = ResetRun(dut, seed, epochs, b_steps=[(FIRST_PULSE + STEP_EPOCH, B_STEP)])
     await run.start()
     await check_reset_values(run)
@@ -178,7 +191,7 @@ async def b_step_case(dut, seed):
 @cocotb.test()
 async def test_reset_values_b_step(dut):
     # The same reset values and noise with a frequency step of 2e-5 in B
-    # after 80 epochs. GNSS pins the step on B, so B alone is dropped, in
-    # the epoch the model drops it.
+    # after STEP_EPOCH epochs. GNSS pins the step on B, so B alone is
+    # dropped, in the epoch the model drops it.
     await b_step_case(dut, 502)
 
