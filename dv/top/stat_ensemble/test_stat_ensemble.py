@@ -19,6 +19,9 @@ TIME_TOLERANCE_NS = 1e-3
 CYCLES_PER_EPOCH = 3200
 INTERVAL_US = 10
 ACQUISITION = 1
+# make test runs the ensemble-time case over 200 epochs, and the long
+# variant over 2,000.
+TIME_EPOCHS = int(os.environ.get("STAT_ENSEMBLE_EPOCHS", "200"))
 
 # ENSEMBLE REGISTERS
 CAP = 0x000
@@ -133,11 +136,11 @@ async def run_ensemble(dut, config, series, check_epoch=None):
 
 @cocotb.test()
 async def test_ensemble_time(dut):
-    # 2,000 epochs of white FM on A, B and GNSS at 10 us, cap 2^30. The
+    # White FM on A, B and GNSS at 10 us, cap 2^30. The
     # default variances are near the true ones, so the first prediction of
     # B does not look like a step.
     config = EnsembleConfig(default_avar=(4e-16, 9e-16))
-    series = sources(2000, (2e-8, 3e-8, 1e-8), 201)
+    series = sources(TIME_EPOCHS, (2e-8, 3e-8, 1e-8), 201)
     failures, _ = await run_ensemble(dut, config, series)
     assert not failures, "\n".join(failures[:20])
 
