@@ -9,11 +9,13 @@ UNIT_SUITES := $(sort $(patsubst dv/unit/%/suite.mk,%,$(wildcard dv/unit/*/suite
 TOP_SUITES  := $(sort $(patsubst dv/top/%/suite.mk,%,$(wildcard dv/top/*/suite.mk)))
 ALL_SUITES  := $(addprefix unit-,$(UNIT_SUITES)) $(addprefix top-,$(TOP_SUITES))
 
-# The longest suites start first, so that make -j does not end on one of
-# them while the other cores wait.
-FIRST_SUITES := top-ens_reset top-stat_ensemble top-stat_allan top-loop top-stat_servo \
-    top-interval top-time top-lbk top-cal top-stamp top-axil unit-gref unit-ens unit-avar \
-    unit-lbk unit-tod unit-alu unit-srv unit-dnl unit-tsc
+# The suites with the longest runs start first, so that make -j does not
+# end on one of them while the other cores wait. The unit suites that run
+# in one piece (gref, tod, srv) have runs of several minutes.
+FIRST_SUITES := top-ens_reset top-interval top-stat_servo top-loop top-stat_allan top-ref \
+    unit-gref unit-tod unit-srv top-stat_ensemble unit-ens unit-lbk unit-avar top-time \
+    top-axil top-wrap top-phase top-reset_cycle top-lbk top-cal top-stamp unit-alu unit-dnl \
+    unit-pm unit-tsc
 SUITES := $(foreach suite,$(FIRST_SUITES),$(filter $(suite),$(ALL_SUITES))) \
     $(filter-out $(FIRST_SUITES),$(filter top-%,$(ALL_SUITES))) \
     $(filter-out $(FIRST_SUITES) top-%,$(ALL_SUITES))
