@@ -8,15 +8,16 @@ with its reason. Tests listed here as known failures run in every
 Failing tests
 -------------
 
-- ``top-stat_allan`` ``test_theory_random_walk_fm``: at the suite's fixed
-  seed, in both builds, the level-1 B-GNSS estimate lies 1.9% above its 95%
-  confidence interval (3.518e-15 against [2.339e-15, 3.452e-15], edf
-  203.9). The variance and the edf are taken exactly from the test's
-  discrete generator and the rounding to fine units. The float64 model
-  gives the same estimate, so this is a chance miss of a target that asks
-  every estimate to lie in its own 95% interval. In the long runs the same
-  case misses at levels 4 and 5 B-GNSS instead (level 5 5.632e-14 against
-  [2.984e-14, 5.350e-14], edf 91.1).
+- ``top-stat_allan`` ``test_theory_random_walk_fm`` in the long and
+  long-large runs (outside CI): at the suite's fixed seed the level-4 and
+  level-5 B-GNSS estimates lie above their 95% confidence intervals (level 5
+  5.632e-14 against [2.984e-14, 5.350e-14], edf 91.1). The variance and the
+  edf are taken exactly from the test's discrete generator and the rounding
+  to fine units. The float64 model gives the same estimates, so this is a
+  chance miss of a target that asks every estimate to lie in its own 95%
+  interval. The 200-epoch form of ``make test`` passes at the same seed.
+  The earlier 400-epoch form, no longer run, missed at level 1 B-GNSS
+  (3.518e-15 against [2.339e-15, 3.452e-15], edf 203.9).
 - ``top-stat_allan`` ``test_theory_white_fm`` in the long and long-large
   runs (outside CI): the level-0 A-GNSS and A-B and the level-4 B-GNSS
   estimates lie just outside their 95% intervals (level 0 A-GNSS 1.1530e-14

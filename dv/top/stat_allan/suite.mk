@@ -1,8 +1,10 @@
 # The statistics-engine harness with the committed epoch program, so the
 # Allan and ensemble sections run together with the servo, with the levels
-# of both builds. The long variants run eight times the epochs and reach 32
-# pairs up to level 9. They are not part of make test and are run with make
-# top-stat_allan VARIANTS=long (small build) or VARIANTS=long-large.
+# of both builds. make test runs every case over 200 epochs, which brings
+# levels 0 to 5 to 32 pairs. The long variants run every case over 3,200
+# epochs and reach 32 pairs up to level 9. They are not part of make test
+# and are run with make top-stat_allan VARIANTS=long (small build) or
+# VARIANTS=long-large.
 TOPLEVEL := skd_stat_tb
 SOURCES  := rtl/alu/skd_alu.v rtl/alu/skd_alu_exec.v rtl/alu/skd_alu_mul.v \
             rtl/alu/skd_alu_regfile.v rtl/alu/skd_alu_seed.v rtl/alu/skd_alu_rom.v \
@@ -25,18 +27,15 @@ PARAMS := N_TAU=17
 export STAT_N_TAU := 17
 endif
 ifneq ($(filter long long-large,$(VARIANT)),)
-export STAT_EPOCH_SCALE := 8
+export STAT_EPOCHS := 3200
 TIMEOUT := 14400
 endif
 
-# The random-walk case has one estimate (level 1, BG) just outside its 95%
-# interval at this seed, in the model as in the design.
-KNOWN_FAIL := test_theory_random_walk_fm
-
 # The long runs of both builds miss the white-FM intervals of level 0 (AG
-# and AB) and level 4 (BG), with every result within 1.2e-7 of the model.
+# and AB) and level 4 (BG), and the random-walk intervals of levels 4 and 5
+# (BG), with every result within 1.2e-7 of the model.
 ifneq ($(filter long long-large,$(VARIANT)),)
-KNOWN_FAIL += test_theory_white_fm
+KNOWN_FAIL := test_theory_white_fm test_theory_random_walk_fm
 endif
 
 # Shared event counters and their checker

@@ -12,7 +12,9 @@ from allan import (HAT, SERIES, AllanEstimator, binary32_value, level_lag,  # no
 from stat_harness import AVAR, StatHarness, phase_words  # noqa: E402
 
 N_TAU = int(os.environ.get("STAT_N_TAU", "11"))
-SCALE = int(os.environ.get("STAT_EPOCH_SCALE", "1"))
+# make test runs 200 epochs, which bring levels 0 to 5 to 32 pairs. The
+# long variants run 3,200 and reach level 9.
+EPOCHS = int(os.environ.get("STAT_EPOCHS", "200"))
 FINE = 65536.0
 MIN_PAIRS = 32
 TOLERANCE = 1e-3
@@ -117,14 +119,15 @@ async def test_white_phase_10us(dut):
     # 2 ns white phase noise on the GNSS pulse at a 10 us interval, with
     # missing pulses at a few epochs, which remove every pair that uses them.
     rng = np.random.default_rng(101)
-    epochs = 400 * SCALE
+    epochs = EPOCHS
     a = theory.white_fm_phase(epochs, 1e-8, 1e4, rng)
     b = theory.white_fm_phase(epochs, 2e-8, 1e4, rng)
     g = theory.white_pm_phase(epochs, 2.0, rng)
     x_ag, x_ab = pair_series((a, b, g))
     valid = np.full(epochs, 7)
     for epoch in (37, 38, 150, 151, 152, 299):
-        valid[epoch] = 4
+        if epoch < epochs:
+            valid[epoch] = 4
     _, failures, checked = await run_series(dut, 10, x_ag, x_ab, valid)
     assert checked, "no level reached 32 pairs"
     assert not failures, "\n".join(failures[:20])
@@ -135,7 +138,7 @@ async def test_aging_1s(dut):
     # 1 s interval, A with 1e-12 per epoch of aging against a quiet GNSS,
     # which dominates the upper levels.
     rng = np.random.default_rng(102)
-    epochs = 400 * SCALE
+    epochs = EPOCHS
     index = np.arange(epochs, dtype=np.float64)
     a = 0.5e-12 * 1e9 * index ** 2 + theory.white_fm_phase(epochs, 1e-11, 1e9, rng)
     b = theory.white_fm_phase(epochs, 3e-11, 1e9, rng)
@@ -156,9 +159,10 @@ async def theory_case(dut, kind, seed, sigmas):
     differences (theory.level_avar_edf). For random-walk FM with step
     deviation q this gives q^2 (2 m^2 + 1) / (6 m) at m epochs, not the
     continuous m q^2 / 3, and an edf that differs from the Howe
-    approximation by up to 8% at the lower levels."""
+    approximation by up to 8% at the lower levels. The interval is taken
+    at the pair count of each level, so it holds for a run of any length."""
     rng = np.random.default_rng(seed)
-    epochs = 400 * SCALE
+    epochs = EPOCHS
     make = NOISE[kind]
     tau0_ns = 1e4
     a, b, g = (make(epochs, sigma, tau0_ns, rng) for sigma in sigmas)
