@@ -107,7 +107,7 @@ target of the specification. The same table is kept in ``README.rst``.
    * - ensemble time against the model over 2,000 epochs
      - within 0.0001 ps, weight sum 2^30 in every epoch; 0.599 ps over 2,000 epochs at 1 s after a change from 10 us (``make unit-ens VARIANTS=long``)
      - 1 ps
-     - ``make top-stat_ensemble``
+     - ``make top-stat_ensemble VARIANTS=long``
    * - servo steady-state rms time error against the model
      - 0.5565 ns and 0.5565 ns
      - within 10%
@@ -200,8 +200,9 @@ The known issues are listed in full, each with its reason, in
 
 These tests fail for known reasons, with the design agreeing with the model:
 
-- ``top-stat_allan`` ``test_theory_random_walk_fm`` and, outside CI,
-  ``test_theory_white_fm``: chance misses of the 95% confidence intervals.
+- ``top-stat_allan`` ``test_theory_random_walk_fm`` and
+  ``test_theory_white_fm`` in the long runs outside CI: chance misses of
+  the 95% confidence intervals.
 - ``top-interval`` ``test_interval_20us_round_trip_loop`` (large build) and
   ``long-interval`` ``test_interval_1ms_round_trip_loop``: B is dropped
   before the change, as the model does, so the case misses its own
