@@ -101,7 +101,7 @@ target of the specification. The same table is kept in ``README.rst``.
      - 4 ps rms
      - ``make unit-lbk``; ``make long-lbk``
    * - Allan estimates against the float64 model, taus with 32 pairs or more
-     - largest relative difference 1.1e-7
+     - largest relative difference 1.2e-7
      - 0.1%
      - ``make top-stat_allan``
    * - ensemble time against the model over 2,000 epochs
