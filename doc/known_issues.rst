@@ -190,18 +190,12 @@ time or in the records, and what it does about it.
   phase, so an output with a short period can wait up to a second for its
   first pulse. The host enables an output at least a second before it is
   needed.
-- Records keep their order across two time steps only when the steps take
-  effect at least 1,024 cycles (2.1 us) apart (timestamp notes, "Step
-  generations"). Steps take effect only at ticks. A loop step is at most
-  about half an interval and leaves at least 2,300 cycles to the next tick
-  at 10 us. A host step whose remainder lies within 2.2 us below the
-  interval, however, leaves the time just short of the next grid time, and a
-  further step requested at once can take effect at that tick, 38 cycles
-  after the first at the earliest. The hardware does not prevent this, and
-  no test drives records across two steps that close. The host keeps the
-  remainder of every step at least 2.2 us below the interval, and splits a
-  larger advance into two steps, the second requested after ``step_done`` of
-  the first.
+- The time of day applies a step no sooner than 1,024 cycles (2.1 us)
+  after the last one, so that at most two step generations meet in the
+  reorder buffer and records keep their order. A step requested just after
+  a remainder step can therefore take effect one tick later than its
+  37-cycle preparation alone would allow. ``step_done`` marks when it did,
+  and nothing need be done.
 - A pulse output compares the seconds of its targets modulo 2^16. A target
   left more than 2^15 s behind the time of day is taken as one ahead of it,
   and the output then stays silent until the seconds come round. Only tens
@@ -239,11 +233,6 @@ time or in the records, and what it does about it.
   variances in, and a member is then dropped once and re-estimated
   (``dv/unit/ens/ens_program.py`` with 100 epochs at 10 us before the
   change).
-- The epoch program's fallback for a build without the ensemble section
-  integrates the phase of the closed interval with the interval in force
-  from the tick, so at a change its ensemble time moves by the steering
-  fed forward times the difference of the intervals. The product's
-  program always carries the ensemble section.
 - The rate and DAC code written in the epoch before an interval change are
   formed for the old interval and apply over the first interval of the new
   one, because the program cannot see a pending interval. For that interval
