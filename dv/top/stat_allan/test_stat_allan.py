@@ -12,8 +12,8 @@ from allan import (HAT, SERIES, AllanEstimator, binary32_value, level_lag,  # no
 from stat_harness import AVAR, StatHarness, phase_words  # noqa: E402
 
 N_TAU = int(os.environ.get("STAT_N_TAU", "11"))
-# make test runs 200 epochs, which bring levels 0 to 5 to 32 pairs. The
-# long variants run 3,200 and reach level 9.
+# make test runs 200 epochs, which bring levels 0 to 5 to 32 pairs (0 to 4
+# with the missing pulses). The long variants run 3,200 and reach level 9.
 EPOCHS = int(os.environ.get("STAT_EPOCHS", "200"))
 FINE = 65536.0
 MIN_PAIRS = 32
