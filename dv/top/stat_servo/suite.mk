@@ -12,8 +12,9 @@ INCDIRS  := rtl/include rtl/alu
 CHECKERS := dv/checkers/skd_alu_checker.sv dv/checkers/skd_alu_bind.sv \
             dv/checkers/skd_srv_checker.sv dv/checkers/skd_srv_bind.sv
 RANDOM_START := skd_alu skd_srv
-TIMEOUT  := 1800
-SPLIT    := each
+# The cases run in one simulation, because pairs of them share a scenario
+# that the test module simulates once and keeps.
+TIMEOUT  := 3600
 
 $(MODE)-run: $(SERVO_ROM)
 
