@@ -1,5 +1,6 @@
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge
 
 CLOCK_PERIOD_PS = 2084
@@ -10,7 +11,13 @@ class WatchdogExpired(AssertionError):
 
 
 def start_clock(clk, period_ps=CLOCK_PERIOD_PS):
-    return cocotb.start_soon(Clock(clk, period_ps, unit="ps").start())
+    # Start low, with the first rise half a period later. A rise at time 0
+    # shares its step with the test's first write of rst, and whether it
+    # counts as an edge depends on the simulator and on the start value of
+    # clk. The low level is written at once, so that an edge trigger set
+    # after this call never sees the step from the start value.
+    clk.set(Immediate(0))
+    return Clock(clk, period_ps, unit="ps").start(start_high=False)
 
 
 async def reset(clk, rst, cycles=4):
