@@ -67,11 +67,9 @@ VERILATOR_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # keeps one copy of it in build/ccache.
 VERILATOR_CACHE = $(if $(shell command -v ccache),CCACHE_DIR=$(abspath $(BUILD))/ccache OBJCACHE=ccache)
 
-# The coverage runs start from zero (+verilator+rand+reset+0), not from
-# random state. Verilator takes the clock's first rise at time 0 as an edge,
-# before reset has cleared any flop, and the checkers' reset assertions
-# (a_quiet_in_reset) then fire on the drawn values and stop the run. The
-# random start is run by make test.
+# +verilator+rand+reset+2 starts every variable of the model from a value
+# drawn from +verilator+seed, checkers and memories included, where the
+# simulator of record draws only the modules of RANDOM_START.
 
 # Under make coverage (COV_SHARED=1) runs with the same toplevel, sources,
 # parameters and defines share one model in build/cov/models, built once
@@ -93,7 +91,7 @@ cov-run:
 	            >> $(COV_MODEL)/build.log 2>&1 && \
 	        echo "$(RUN_LABEL): model built in $$SECONDS s" && touch $(COV_MODEL)/built'; then \
 	    $(COCOTB_ENV) timeout $(TIMEOUT) $(COV_MODEL)/obj/Vtop +verilator+seed+$(SEED) \
-	        +verilator+rand+reset+0 +verilator+coverage+file+$(abspath $(RUN_DIR))/coverage.dat \
+	        +verilator+rand+reset+2 +verilator+coverage+file+$(abspath $(RUN_DIR))/coverage.dat \
 	        > $(RUN_DIR)/sim.log 2>&1; echo $$? > $(RUN_DIR)/sim.rc; \
 	else echo "$(RUN_LABEL): build failed, see $(COV_MODEL)/build.log"; fi
 	@sed -n 's/^\[\([0-9]*\)\] \(%Error: .*\)/\1 \2/p' $(RUN_DIR)/sim.log \
