@@ -36,10 +36,9 @@ async def test_reset_from_x(dut):
     start_clock(dut.clk)
     start_watchdog(dut.clk, RESET_CYCLES + RUN_CYCLES + 10)
 
-    # The clock's rise at time 0 comes from X and is no edge of the rules,
-    # so the first edge that samples reset is the next one.
+    # The clock starts low, so its first rise is the first edge that samples
+    # reset.
     failures = []
-    await FallingEdge(dut.clk)
     await RisingEdge(dut.clk)
     for cycle in range(1, RESET_CYCLES + 1):
         await FallingEdge(dut.clk)

@@ -11,8 +11,3 @@ PARAMS   := N_IN=4
 SOURCES  += rtl/common/skd_event_counter.v
 CHECKERS += dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv
 
-# The first test meets the random start state. At the first rising edge, in
-# reset, the table's bank enable comes from flops that reset has not cleared
-# yet, and a_address_in_range of the RAM checker, which has no reset input,
-# fires on an address past the depth of six channels.
-KNOWN_FAIL := linear_table_and_borrow
