@@ -96,6 +96,19 @@ Verification gaps
 These checks were run only in part, or under conditions other than those of
 the product. Each entry says what is left open.
 
+- ``.ci/run`` takes longer than the 30 minutes aimed for on an 8-core
+  machine. The run before this release took 4,323 s there, with about
+  26,000 s of test and coverage runs. This release runs the long
+  statistical cases in a short form in CI and in full in long variants
+  (README, "CI"), runs the servo statistics cases in one simulation, and
+  runs the top-level suites on the large build only under coverage. By
+  the per-run times of that run this leaves about 17,000 s of test and
+  coverage runs, or about 38 minutes for them and about 53 minutes for the
+  whole run with formal and mutants. The run on the release tree was made
+  beside layout runs, so its time is not that of an idle machine. The top
+  level simulates about 1,000 cycles a second, and a shorter run needs
+  faster testbenches (fewer Python callbacks a cycle) rather than fewer
+  checks.
 - Mutant M031 (reset value of ``e1_branch_reg`` in ``skd_alu``) is proved
   equivalent to the unmutated sequencer only to depth 12
   (``dv/mutants/equiv/M031.sby``), from a common all-zero start state,
@@ -117,12 +130,6 @@ the product. Each entry says what is left open.
   The tree before the group FIFO became one FIFO took 475 s beside the
   second run, so the task can reach the 540 s limit of ``make formal`` on
   a loaded machine whichever FIFO it reads.
-- ``make coverage`` starts its runs from zero instead of a random state.
-  Under the coverage simulator the clock's first rise at time 0 counts as
-  an edge before reset has cleared the flops, and the reset assertions of
-  the ``skd_gref`` and ``skd_pm`` checkers fired on it. Those outputs are
-  now held low in reset, but the random start has not been tried again
-  under the coverage simulator. The random start is run by ``make test``.
 - The coarse count has no preset, so its wrap is tested at the top on a
   count that the testbench deposits in the counter and in its modulo-48
   count in cycle 1 (``make top-wrap``). The deposit also clears the flag of
