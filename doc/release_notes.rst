@@ -169,19 +169,34 @@ target of the specification. The same table is kept in ``README.rst``.
      - pass
      - ``make gate``
 
+Behaviour to note
+-----------------
+
+These rules of 1.0 are the ones a host most easily gets wrong:
+
+- A written reference interval takes effect at the first tick on a whole
+  second whose preceding tick came after the write. The tick before it
+  announces the change, so the servo forms the rate and DAC code of that
+  epoch for the new interval (servo notes, "Change of the interval").
+- The time of day applies a step no sooner than 1,024 cycles after the
+  previous one, so records keep their order across any sequence of steps.
+  ``step_done`` marks when a step took effect.
+- A latency load (INIT) or tracker result more than 4 P_f above the
+  channel's recent latencies is announced to the reorder buffer at once and
+  put in use one to two rounds of the hold later (loopback notes, "Latency
+  rises"), so a load on a live channel keeps the records in order.
+- The outputs take their reset levels at the first edge that samples
+  ``rst`` high.
+
 Known issues
 ------------
 
 The known issues are listed in full, each with its reason, in
 ``doc/known_issues.rst``. In short, the host meets these limitations:
 
-- Outputs take their reset levels only at the first clock edge in reset,
-  and ``irq`` can stay high in the first reset cycle.
 - An output's first pulse comes at the next whole second plus its phase.
-- Two steps of the time of day must take effect at least 1,024 cycles
-  apart, or records across them can leave out of order. The hardware does
-  not enforce this, and the host keeps every step's remainder at least
-  2.2 us below the interval.
+- A step requested just after a remainder step can take effect one tick
+  later than its preparation alone would allow.
 - A pulse output's target more than 2^15 s behind the time waits for the
   seconds to come round.
 - DEFAULT_AVAR must be written for an interval other than 10 us.
@@ -191,12 +206,10 @@ The known issues are listed in full, each with its reason, in
   floor, and under heavy GNSS noise may drop the wrong member.
 - After a change from a short to a long interval a member can be dropped
   once and re-estimated.
-- The epoch program's fallback without the ensemble section, which the
-  product's program does not use, moves its ensemble time at an interval
-  change.
-- The rate and DAC code of the epoch before an interval change apply over
-  the first new interval.
 - The aging fit is of use only at long intervals.
+- A pending latency rise keeps waiting while the channel's latency is
+  loaded with values more than 4 P_f apart more often than once in two
+  rounds of the hold.
 
 These tests fail for known reasons, with the design agreeing with the model:
 
@@ -211,8 +224,10 @@ These tests fail for known reasons, with the design agreeing with the model:
 Verification and layout leave these open:
 
 - The whole builds are laid out clean but not proved against the whole
-  RTL, and not every layout run took the RTL of this release. The per-unit
-  proofs of ``make pnr`` are the proofs of record.
+  RTL, and they were not laid out again from the RTL of this release. The
+  per-unit proofs of ``make pnr`` are the proofs of record.
+- ``.ci/run`` takes about 53 minutes by projection on an 8-core machine,
+  above the 30 minutes aimed for.
 - Some checks were not run: an interval change to 1 s at the top, a wrap
-  of the coarse count reached by counting, the coverage runs from a random
-  start and an unbounded proof of one mutant.
+  of the coarse count reached by counting, and an unbounded proof of one
+  mutant.
