@@ -221,7 +221,7 @@ module skd_alu_exec (
   wire [WORD_W-1:0] sum = {high_sum[HALF_W-1:0], low_reg};
   wire carry_out = high_sum[HALF_W];
   wire overflow = (high_a_reg[31] == high_b_reg[31]) && (high_sum[31] != high_a_reg[31]);
-  wire less_signed = sum[63] ^ overflow;
+  wire less_signed = (high_a_reg[31] == high_b_reg[31]) ? high_a_reg[31] : sum[63];
   wire less_unsigned = ~carry_out;
 
   // STAGE E2: SELECT
