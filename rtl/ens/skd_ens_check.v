@@ -47,7 +47,6 @@ module skd_ens_check #(
 
   always @(posedge clk) begin
     if (rst) begin
-      weights_reg  <= {N_MEMBERS * WEIGHT_W{1'b0}};
       inactive_reg <= {N_MEMBERS{1'b0}};
       busy_reg     <= 1'b0;
       index_reg    <= {COUNT_W{1'b0}};
@@ -62,14 +61,12 @@ module skd_ens_check #(
       error       <= compare_reg & (stray_reg | (sum_reg != expected_sum));
       compare_reg <= 1'b0;
       if (start) begin
-        weights_reg  <= weights;
         inactive_reg <= inactive;
         busy_reg     <= 1'b1;
         index_reg    <= {COUNT_W{1'b0}};
         acc_reg      <= 32'd0;
         stray_reg    <= 1'b0;
       end else if (busy_reg) begin
-        weights_reg  <= weights_reg >> WEIGHT_W;
         inactive_reg <= inactive_reg >> 1;
         index_reg    <= index_reg + 1'b1;
         acc_reg      <= acc_next;
@@ -80,6 +77,15 @@ module skd_ens_check #(
           compare_reg <= 1'b1;
         end
       end
+    end
+  end
+
+  // The snapshot is data, read only while busy, so it takes no reset.
+  always @(posedge clk) begin
+    if (start) begin
+      weights_reg <= weights;
+    end else if (busy_reg) begin
+      weights_reg <= weights_reg >> WEIGHT_W;
     end
   end
 
