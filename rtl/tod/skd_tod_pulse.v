@@ -53,32 +53,37 @@ module skd_tod_pulse (
   localparam [31:0] CODE_BIAS = 32'd42907834;
 
   // PERIOD CHECK
-  // A period divides 10^9 ns when it is 2^a 5^b with a and b up to 9.
-  function [3:0] twos_of(input [29:0] value);
-    integer bit_index;
+  // A period divides 10^9 ns when it is 2^a 5^b with a and b up to 9. The
+  // write is compared with every such value from MIN_PERIOD on at once and
+  // the hits are ORed, which keeps the check a few gates deep behind the
+  // register write data.
+  function [29:0] power_of_five(input integer exponent);
+    integer step;
     begin
-      twos_of = 4'd15;
-      for (bit_index = 9; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (value[bit_index]) twos_of = bit_index[3:0];
+      power_of_five = 30'd1;
+      for (step = 0; step < exponent; step = step + 1) power_of_five = power_of_five * 30'd5;
+    end
+  endfunction
+
+  function period_valid(input [29:0] value);
+    integer twos;
+    integer fives;
+    reg [29:0] candidate;
+    begin
+      period_valid = 1'b0;
+      for (twos = 0; twos <= 9; twos = twos + 1) begin
+        for (fives = 0; fives <= 9; fives = fives + 1) begin
+          candidate = (30'd1 << twos) * power_of_five(fives);
+          if (candidate >= MIN_PERIOD) begin
+            period_valid = period_valid | (value == candidate);
+          end
+        end
       end
     end
   endfunction
 
-  function is_power_of_five(input [29:0] odd);
-    case (odd)
-      30'd1, 30'd5, 30'd25, 30'd125, 30'd625, 30'd3125, 30'd15625, 30'd78125, 30'd390625,
-      30'd1953125:
-      is_power_of_five = 1'b1;
-      default: is_power_of_five = 1'b0;
-    endcase
-  endfunction
-
   wire [29:0] write_period = write_data[29:0];
-  wire [3:0] period_twos = twos_of(write_period);
-  wire [29:0] period_odd = write_period >> period_twos;
-  wire period_ok = (write_data[31:30] == 2'd0) && (period_twos != 4'd15) && is_power_of_five(
-      period_odd
-  ) && (write_period >= MIN_PERIOD);
+  wire period_ok = (write_data[31:30] == 2'd0) && period_valid(write_period);
   wire phase_ok = (write_data < NS_PER_SEC);
   wire width_ok = (write_data[31:16] == 16'd0) && (write_data[15:0] != 16'd0);
 
