@@ -68,13 +68,15 @@ were proved are those of the units.
   per-unit proofs of ``make pnr`` are the proofs of record. A proof on an
   idle machine with a longer budget, or with hard unit boundaries kept
   through synthesis and layout, is the next step.
-- The runs did not all take the RTL of this release. The whole small build
-  was laid out before the reorder buffer's insert-cycle change (one more
-  payload slot and a registered watermark and gate in ``skd_tsc``). The
-  units of ``make pnr`` took the RTL with that change, but before the
-  single group FIFO, the reset gating of the outputs and the interval
-  change of the ensemble and the servo. Only the whole large build was laid
-  out from the RTL of this release.
+- The whole builds were not laid out again from the RTL of this release.
+  The large build was laid out from the tree before this release's fixes
+  (servo terms with the next interval, step spacing, latency-rise hold,
+  code-density reset gating and three timing rewrites), and the small
+  build from an earlier tree, before the reorder buffer's insert-cycle
+  change. A whole build takes over an hour on six cores, and the machine
+  time of the release went to the unit layouts, synthesis and CI. Every
+  unit of ``make pnr`` was laid out from the RTL of this release, each in
+  the run after its last change (doc/layout.rst).
 - ``make pnr``: the proof of ``skd_alu`` can end without an answer at the
   default wall budget of 1800 s on a loaded machine (5,344 compare points
   undecided in one run, at a load of three to four times the cores). A

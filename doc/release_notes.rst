@@ -93,11 +93,11 @@ target of the specification. The same table is kept in ``README.rst``.
      - 5 ps rms, 1.5 x widest bin
      - ``make unit-dnl``
    * - the same through the whole block, table equal to the model's
-     - 2.69 ps rms, maximum 0.58 x widest bin
+     - 2.69 ps rms, maximum 0.58 x widest bin (run on the tree before the latency-rise hold)
      - 5 ps rms, 1.5 x widest bin
      - ``make long-cal``
    * - loopback residual latency error, 2 ps per epoch drift, 3 ps rms jitter, 500 epochs
-     - 2.29 ps rms (ka = 2), 3.03 ps rms (ka = 3); 1.92 ps rms at the top over 500 epochs, with 99,864 live events driven beside it and each delivered once
+     - 2.29 ps rms (ka = 2), 3.03 ps rms (ka = 3); 1.92 ps rms at the top over 500 epochs, with 99,864 live events driven beside it and each delivered once (the top-level run on the tree before the latency-rise hold)
      - 4 ps rms
      - ``make unit-lbk``; ``make long-lbk``
    * - Allan estimates against the float64 model, taus with 32 pairs or more
@@ -105,7 +105,7 @@ target of the specification. The same table is kept in ``README.rst``.
      - 0.1%
      - ``make top-stat_allan``
    * - ensemble time against the model over 2,000 epochs
-     - within 0.0001 ps, weight sum 2^30 in every epoch; 0.599 ps over 2,000 epochs at 1 s after a change from 10 us (``make unit-ens VARIANTS=long``)
+     - within 0.0001 ps, weight sum 2^30 in every epoch; 0.599 ps over 2,000 epochs at 1 s after a change from 10 us (``make unit-ens VARIANTS=long``); both runs before this release's fixes
      - 1 ps
      - ``make top-stat_ensemble VARIANTS=long``
    * - servo steady-state rms time error against the model
@@ -117,19 +117,19 @@ target of the specification. The same table is kept in ``README.rst``.
      - within 1.2 x
      - ``make top-stat_servo``
    * - the same after an interval change from 1 s to 100 ms in mid-block
-     - -2.369 ns and -2.369 ns
+     - -2.295 ns and -2.295 ns
      - within 1.2 x
      - ``make top-stat_servo``
    * - output-pulse time error at the top, closed loop, against the model
-     - steady state 2.697 ps rms against 2.521 ps; after a 100-epoch GNSS outage 0.18 ps against 0.27 ps
+     - steady state 2.697 ps rms against 2.521 ps; after a 100-epoch GNSS outage 0.18 ps against 0.27 ps (run before this release's fixes)
      - within 10%; within 1.2 x
      - ``make top-loop VARIANTS=long``
    * - the same after 500 epochs of holdover at 10 us, which follow a change from 20 us in mid-block
-     - 3.605 ps against 3.605 ps
+     - 3.605 ps against 3.605 ps (run before this release's fixes)
      - within 1.2 x
      - ``make top-loop VARIANTS=long``
-   * - worst epoch program, every Allan level due
-     - 2,705 cycles
+   * - worst epoch program, every Allan level due and a change announced
+     - 2,761 cycles
      - 3,000 cycles
      - ``make unit-avar``
    * - formal proofs
@@ -145,7 +145,7 @@ target of the specification. The same table is kept in ``README.rst``.
      - 90% each
      - ``make coverage``
    * - setup slack, slow corner, 2,083 ps with 100 ps margin
-     - large build met (WNS 0.0 ps, worst path +43.3 ps, reorder buffer +331.7 ps); small build met (WNS 0.0 ps, worst path +46.3 ps)
+     - large build met (WNS 0.0 ps, worst path +43.9 ps, reorder buffer +269.0 ps); small build met (WNS 0.0 ps, worst path +43.4 ps)
      - no negative slack
      - ``make synth``; ``make synth-small``
    * - layout of each unit of the large build, 480 MHz, WC and BC corners
@@ -157,15 +157,15 @@ target of the specification. The same table is kept in ``README.rst``.
      - every unit
      - ``make pnr``
    * - the small build laid out whole, WC and BC corners
-     - 220,444 cells, clean at both corners (setup WNS 238.9 / 491.9 ps, hold WNS 26.0 / 10.4 ps); flat proof undecided in two runs
+     - 220,444 cells, clean at both corners (setup WNS 238.9 / 491.9 ps, hold WNS 26.0 / 10.4 ps); flat proof undecided in two runs; laid out from an earlier tree, not from this release
      - clean and proved
      - ``make pnr-top-small``
    * - the large build laid out whole
-     - 281,064 cells, clean at both corners (setup WNS 203.1 / 468.7 ps, hold WNS 26.9 / 14.3 ps); flat proof not finished
+     - 281,064 cells, clean at both corners (setup WNS 203.1 / 468.7 ps, hold WNS 26.9 / 14.3 ps); flat proof not finished; laid out from the tree before this release's fixes
      - clean and proved
      - ``make pnr-top-large``
    * - synthesized large build at gate level from X
-     - every port of the reset rules known from the first edge of reset; 7,200 of 7,200 records delivered at rated load, with no sequence gap
+     - every port of the reset rules known from the first edge of reset; 7,200 of 7,200 records delivered at rated load, with no sequence gap (netlist of a tree before this release's fixes)
      - pass
      - ``make gate``
 

@@ -42,16 +42,16 @@ the same report before the closure work on area and timing beside them.
 =================================  =============  ============  ============
 Figure                             large, before  large         small
 =================================  =============  ============  ============
-Cells                              370,172        258,870       203,231
-Registers                          89,883         65,694        53,723
-Cell area                          89,449 um^2    75,069 um^2   45,842 um^2
+Cells                              370,172        266,478       206,291
+Registers                          89,883         67,163        54,314
+Cell area                          89,449 um^2    76,101 um^2   46,237 um^2
 Setup WNS, report                  -95.8 ps       0.0 ps        0.0 ps
 Setup TNS, report                  -1,891.6 ps    0.0 ps        0.0 ps
 Failing endpoints, report          53             0             0
-Worst slack, report                -95.8 ps       +43.3 ps      +46.3 ps
-Worst path into reorder buffer     (not taken)    +331.7 ps     +522.5 ps
-Worst path out of reorder buffer   (not taken)    +331.7 ps     +443.5 ps
-Setup slack, layout estimate       +47 ps         +94 ps        +73 ps
+Worst slack, report                -95.8 ps       +43.9 ps      +43.4 ps
+Worst path into reorder buffer     (not taken)    +269.0 ps     +299.4 ps
+Worst path out of reorder buffer   (not taken)    +359.9 ps     +299.4 ps
+Setup slack, layout estimate       +47 ps         +62 ps        +2 ps
 =================================  =============  ============  ============
 
 The large build is measured by ``make synth SYNTH_FOCUS='u_tsc.u_buffer.*'``
@@ -59,10 +59,10 @@ and the small one by ``make synth-small SYNTH_FOCUS='u_tsc.u_buffer.*'``,
 both on the tree of this release. The focus setting adds the worst path
 into and out of the cells of the reorder buffer (``skd_tsc_buffer``), which
 includes the paths from the placement registers and the ports. In the large
-build both run from the level of the reorder cells into a cell word. In the
-small build the worst path into the buffer runs from the input stage's
-valid bit into the registered thermometer, and the worst path out of it
-from the read register of the payload RAM into the output route.
+build the worst path into the buffer runs from ``rst`` into the level of
+the free list, and the worst path out of it from the row register of the
+payload RAM into the output route. In the small build both run from the
+input stage's valid bit into a cell's valid flag.
 
 The registers of the large build were cut mainly in two places, counted by
 instance in the netlist:
@@ -79,7 +79,8 @@ Part (``make synth``, large)           before    now
 
 The reorder cells keep only the sort key, the gate flags and a slot number,
 and the records wait in a payload RAM of six ``fakeregfile_64x64`` macros.
-The ``now`` column is counted in the netlist of the run above. The insert
+The ``now`` column was counted in the netlist of ``make synth`` before the
+fixes of this release (258,870 cells). ``skd_tsc`` has not changed since. The insert
 decided a cycle ahead adds the registered thermometer (one bit a cell), the
 input stage, and the delayed watermark and gate. The pulse outputs keep the
 seconds of their targets modulo 2^16. The capture unit's group FIFO is one
@@ -89,12 +90,22 @@ Known misses
 ------------
 
 Both builds meet the clock in the runs above. The worst path of the large
-build, with 43.3 ps to spare, runs from the acquisition window's end in the
-reference unit's registers into the end of the current window, and that of
-the small build, with 46.3 ps, into the residual adder of the reference
-decision. The figures move by tens of picoseconds between closely related
-netlists, because synthesis sizes fan-out to its own estimate of the
-layout.
+build, with 43.9 ps to spare, runs through the time-of-day counter's
+fraction add, and that of the small build has 43.4 ps. The figures move by
+tens of picoseconds between closely related netlists, because synthesis
+sizes fan-out to its own estimate of the layout.
+
+The fixes of this release moved the large build's worst path three times
+before it met the clock again. After the latency-rise hold of ``skd_lbk``
+and the code-density table's reset gating, the sequencer's path from an
+operand register into the hold of register file port A missed by 12.0 ps.
+With the signed compare taken from the operand signs or the sum's sign
+(the same function, one gate less), a path from ``rst`` into the weight
+snapshot of the ensemble's sum check missed by 31.4 ps. With that snapshot
+taken without reset, the check of a pulse period written by the host
+missed by 6.1 ps, and it is now a parallel compare with every divisor of
+a second, as the interval decode is. Each run was ``make synth`` on the
+tree of its change.
 
 Two misses of the run before were fixed in the RTL. The grid's interval
 decode (up to -22.6 ps) is now a parallel compare with every valid
