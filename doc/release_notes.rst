@@ -169,6 +169,36 @@ target of the specification. The same table is kept in ``README.rst``.
      - pass
      - ``make gate``
 
+Runs of this release
+--------------------
+
+The release tree was checked by the runs below, each from a clean clone
+with an empty HOME. The machine ran several of them at once with a load of
+two to four times its cores, so the wall times are not those of an idle
+machine. Runs that took an earlier tree are marked in the table above.
+
+=========================================  ================================================
+target                                     run
+=========================================  ================================================
+``.ci/run``                                see the closing line of the CI run of this tree
+``make synth``, ``make synth-small``       release tree, both met (table above)
+``make pnr``                               every unit on the RTL of this release, each in
+                                           the run after its last change
+``make pnr-top-small``, ``pnr-top-large``  not run again, for machine time (known issues)
+``make gate``                              ``gate-reset`` passed on a netlist of the tree
+                                           before the servo change; ``gate-stamp`` not run
+                                           again, for machine time
+``make long-cal``, ``make long-lbk``       passed on the tree before the latency-rise hold
+``make long-interval``                     the locked, servo and B-offset cases passed and
+                                           the loop case failed as listed, on the tree of
+                                           the servo change; the slow-B case was stopped
+                                           for machine time
+``make top-loop VARIANTS=long``            not run again, for machine time
+``make top-stat_allan VARIANTS=long``      white phase and aging passed and white FM
+                                           failed as listed, on the tree before the fixes;
+                                           random walk stopped; ``long-large`` not run
+=========================================  ================================================
+
 Behaviour to note
 -----------------
 
