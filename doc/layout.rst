@@ -110,25 +110,30 @@ Per unit, large build (``make pnr``):
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 unit      cells  area um2  util %  setup WC WNS  setup WC TNS  hold WC WNS  hold WC TNS  setup BC WNS  setup BC TNS  hold BC WNS  hold BC TNS  unrouted  DRC  equivalence  wall s
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
-skd_csr   5265   1136      44.0    603.0         0.0           27.6         0.0          669.8         0.0           32.5         0.0          0         0    proved       229
-skd_ens   7628   1092      42.7    497.3         0.0           29.2         0.0          1004.1        0.0           7.1          0.0          0         0    proved       271
-skd_avar  8771   5096      41.1    567.1         0.0           43.8         0.0          984.8         0.0           36.2         0.0          0         0    proved       319
-skd_pm    12188  1874      43.4    40.9          0.0           24.5         0.0          591.1         0.0           18.8         0.0          0         0    proved       317
-skd_dnl   16945  32661     40.4    405.2         0.0           47.5         0.0          967.2         0.0           16.2         0.0          0         0    proved       561
-skd_srv   20094  2858      42.6    355.0         0.0           20.1         0.0          578.9         0.0           32.2         0.0          0         0    proved       475
-skd_gref  27861  4122      43.1    65.8          0.0           35.7         0.0          526.1         0.0           15.8         0.0          0         0    proved       664
-skd_alu   32251  4581      42.3    436.3         0.0           51.8         0.0          1141.4        0.0           24.8         0.0          0         0    proved       1994
-skd_lbk   40327  5702      43.4    441.0         0.0           46.0         0.0          626.5         0.0           16.9         0.0          0         0    proved       1684
-skd_tod   48501  8082      42.6    270.0         0.0           47.2         0.0          826.3         0.0           20.1         0.0          0         0    proved       1095
-skd_tsc   71268  11320     42.9    210.5         0.0           48.4         0.0          836.8         0.0           12.6         0.0          0         0    proved       1696
+skd_csr   5315   1138      44.0    466.9         0.0           28.8         0.0          601.9         0.0           35.5         0.0          0         0    proved       69
+skd_ens   7644   1092      42.6    560.3         0.0           26.2         0.0          638.6         0.0           7.1          0.0          0         0    proved       247
+skd_avar  8752   5098      41.1    568.8         0.0           23.3         0.0          662.6         0.0           23.1         0.0          0         0    proved       83
+skd_pm    12188  1874      43.4    40.9          0.0           24.5         0.0          591.1         0.0           18.8         0.0          0         0    proved       85
+skd_dnl   15981  32613     40.3    363.1         0.0           44.2         0.0          553.8         0.0           18.6         0.0          0         0    proved       200
+skd_srv   20245  2878      42.9    419.0         0.0           12.1         0.0          585.1         0.0           27.3         0.0          0         0    proved       428
+skd_gref  27797  4111      42.9    68.1          0.0           33.4         0.0          534.0         0.0           16.9         0.0          0         0    proved       334
+skd_alu   32314  4606      42.3    438.2         0.0           51.1         0.0          602.4         0.0           22.6         0.0          0         0    proved       1324
+skd_lbk   48322  6798      42.9    463.0         0.0           47.3         0.0          626.6         0.0           18.0         0.0          0         0    proved       830
+skd_tod   49152  8152      42.6    313.0         0.0           37.6         0.0          558.2         0.0           23.4         0.0          0         0    proved       552
+skd_tsc   69913  11109     43.2    207.3         0.0           47.1         0.0          584.9         0.0           8.0          0.0          0         0    proved       1681
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 
 Every unit meets setup and hold at both corners, routes with no violation
-and no unrouted net, and is proved equal to its RTL. The first proof of
-``skd_alu`` ended without an answer at the default wall budget of 1800 s,
-and it was proved by ``make pnr-eq-skd_alu PNR_EQ_WALL=2100`` in 1063 s
-(its row gives that proof). ``skd_tod`` and ``skd_tsc`` now route clean,
-with 4 and 6 ``fakeregfile_64x64`` macros.
+and no unrouted net, and is proved equal to its RTL. Each row is from the
+run of ``make pnr`` (with ``PNR_UNITS`` naming the units) after the unit's
+last change of this release, each on a clean clone. ``skd_csr``,
+``skd_avar``, ``skd_pm``, ``skd_gref`` and ``skd_tsc`` are from the first
+run, ``skd_srv`` and ``skd_lbk`` from the run after the servo and latency
+changes, ``skd_dnl`` from the run after its reset gating, and ``skd_ens``,
+``skd_tod`` and ``skd_alu`` from the run after the three timing rewrites.
+The proof of ``skd_alu`` ran out the default budget of 1800 s in the first
+run, on a machine at a load of about five times its cores, and the last
+run proved it with ``PNR_EQ_WALL=3000``.
 
 Whole builds (``make pnr-top-small``, ``make pnr-top-large``):
 
@@ -141,10 +146,13 @@ large      281064  77685     41.2    203.1         0.0           26.9         0.
 
 Both whole builds route clean and meet setup and hold at both corners.
 The small build was laid out from the RTL before the reorder insert was
-decided a cycle ahead, and the large build from the RTL of this release
-(second run of ``make pnr-top-large``, on four cores beside a CI run, wall
-time of synthesis and layout without the GDS merge). The first large run,
-on one core of a loaded machine, was stopped in global routing.
+decided a cycle ahead, and the large build from the tree before this
+release's fixes (second run of ``make pnr-top-large``, on four cores beside
+a CI run, wall time of synthesis and layout without the GDS merge). The
+first large run, on one core of a loaded machine, was stopped in global
+routing. Neither build was laid out again from the RTL of this release,
+because a whole build takes over an hour on six cores and the machine time
+of the release went to the unit layouts, synthesis and CI.
 
 Neither flat proof has finished. The small build's proof against the whole
 RTL ran out its wall budget without an answer twice, after 1200 s and

@@ -153,7 +153,7 @@ target of the specification. The same table is kept in ``README.rst``.
      - every unit clean
      - ``make pnr``
    * - routed unit netlists proved equal to their RTL
-     - 11 of 11 (skd_alu with a wall budget of 2,100 s)
+     - 11 of 11 (skd_alu with a wall budget of 3,000 s), each on the RTL of this release
      - every unit
      - ``make pnr``
    * - the small build laid out whole, WC and BC corners
