@@ -80,8 +80,8 @@ were proved are those of the units.
 - ``make pnr``: the proof of ``skd_alu`` can end without an answer at the
   default wall budget of 1800 s on a loaded machine. It did so in two
   release runs, at loads of three to five times the cores, and was proved
-  with ``PNR_EQ_WALL=2100`` and ``PNR_EQ_WALL=3000``. The layout flow
-  passes ``PNR_EQ_WALL`` on the command line.
+  with ``PNR_EQ_WALL=2100`` and ``PNR_EQ_WALL=3000``. On a loaded machine
+  the budget is raised on the command line.
 - In ``make pnr`` a path between two units is timed at each end against
   the port budget (30% of the period), never as a whole. The whole builds
   time these paths and meet them.
