@@ -947,6 +947,18 @@ def check_spacing(bench, requests):
     return expected
 
 
+async def check_pair_after(bench, requests, ticks):
+    """Runs `ticks` more ticks, then checks that both steps of the pair
+    applied where the spacing puts them and that the spacing decided the
+    second."""
+    for _ in range(ticks):
+        await bench.wait_tick()
+    await bench.wait_cycles(20)
+    expected = check_spacing(bench, requests)
+    assert spacing_decides(expected, requests) == 1
+    assert len(bench.events["step_done"]) == 2
+
+
 @cocotb.test()
 async def step_spacing_host_after_host(dut):
     bench = await make_bench(dut, 40000)
@@ -955,12 +967,7 @@ async def step_spacing_host_after_host(dut):
     # the tick 60 cycles on leaves the second step pending
     await bench.wait_tick()
     assert await bench.read(STATUS) == 0b10
-    for _ in range(2):
-        await bench.wait_tick()
-    await bench.wait_cycles(20)
-    expected = check_spacing(bench, requests)
-    assert spacing_decides(expected, requests) == 1
-    assert len(bench.events["step_done"]) == 2
+    await check_pair_after(bench, requests, 2)
 
 
 @cocotb.test()
@@ -968,12 +975,7 @@ async def step_spacing_loop_after_host(dut):
     bench = await make_bench(dut, 40000)
     await bench.wait_tick()
     requests = await step_pair(bench, 45, ("loop", 777, 0x2222))
-    for _ in range(3):
-        await bench.wait_tick()
-    await bench.wait_cycles(20)
-    expected = check_spacing(bench, requests)
-    assert spacing_decides(expected, requests) == 1
-    assert len(bench.events["step_done"]) == 2
+    await check_pair_after(bench, requests, 3)
 
 
 @cocotb.test()
@@ -993,12 +995,7 @@ async def step_spacing_reset_in_wait(dut):
     await bench.restart()
     assert await bench.read(STATUS) == 0
     requests = await step_pair(bench, 50, ("loop", 9000, 0xFFFF))
-    for _ in range(3):
-        await bench.wait_tick()
-    await bench.wait_cycles(20)
-    expected = check_spacing(bench, requests)
-    assert spacing_decides(expected, requests) == 1
-    assert len(bench.events["step_done"]) == 2
+    await check_pair_after(bench, requests, 3)
 
 
 @cocotb.test()
