@@ -141,7 +141,7 @@ target of the specification. The same table is kept in ``README.rst``.
      - every mutant killed or proved equivalent, at most two waived
      - ``make mutants``
    * - line and branch coverage of rtl/, by source line
-     - 97.2% of lines, 97.0% of branches (79.3% and 93.6% counted per instance)
+     - 97.5% of lines, 97.2% of branches (80.1% and 94.3% counted per instance), from random start, top-level suites on the large build
      - 90% each
      - ``make coverage``
    * - setup slack, slow corner, 2,083 ps with 100 ps margin
@@ -165,7 +165,7 @@ target of the specification. The same table is kept in ``README.rst``.
      - clean and proved
      - ``make pnr-top-large``
    * - synthesized large build at gate level from X
-     - every port of the reset rules known from the first edge of reset; 7,200 of 7,200 records delivered at rated load, with no sequence gap (netlist of a tree before this release's fixes)
+     - every port of the reset table known and at its level from the first edge of reset (release netlist); 7,200 of 7,200 records delivered at rated load, with no sequence gap (netlist of a tree before this release's fixes)
      - pass
      - ``make gate``
 
@@ -185,9 +185,9 @@ target                                     run
 ``make pnr``                               every unit on the RTL of this release, each in
                                            the run after its last change
 ``make pnr-top-small``, ``pnr-top-large``  not run again, for machine time (known issues)
-``make gate``                              ``gate-reset`` passed on a netlist of the tree
-                                           before the servo change; ``gate-stamp`` not run
-                                           again, for machine time
+``make gate``                              ``gate-reset`` passed on the release netlist;
+                                           ``gate-stamp`` was still running when the
+                                           release was closed
 ``make long-cal``, ``make long-lbk``       passed on the tree before the latency-rise hold
 ``make long-interval``                     the locked, servo and B-offset cases passed and
                                            the loop case failed as listed, on the tree of
