@@ -1,5 +1,8 @@
 TOPLEVEL := skd_gref
-TIMEOUT  := 1200
+# The eight cases run in one simulation of about six minutes on an idle
+# machine. The wall-clock limit leaves room for a machine at four times its
+# cores, where one run reached 1,200 s.
+TIMEOUT  := 2400
 SOURCES  := rtl/common/skd_fifo.v rtl/gref/skd_gref_add.v rtl/gref/skd_gref_time_diff.v \
             rtl/gref/skd_gref_grid.v \
             rtl/gref/skd_gref_corr.v rtl/gref/skd_gref_decide.v rtl/gref/skd_gref_regs.v \
