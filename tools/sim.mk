@@ -71,29 +71,31 @@ VERILATOR_CACHE = $(if $(shell command -v ccache),CCACHE_DIR=$(abspath $(BUILD))
 # drawn from +verilator+seed, checkers and memories included, where the
 # simulator of record draws only the modules of RANDOM_START.
 
-# Under make coverage (COV_SHARED=1) runs with the same toplevel, sources,
-# parameters and defines share one model in build/cov/models, built once
-# under a lock. The top-level suites all use the same two builds of the top.
-# A run on its own builds its model in its run folder.
-COV_KEY   = $(shell echo '$(TOPLEVEL) $(SIM_SOURCES)' | md5sum | cut -c1-12)
-COV_MODEL = $(if $(COV_SHARED),$(BUILD)/cov/models/$(COV_KEY),$(RUN_DIR))
-
+# Runs with the same toplevel, command line and source contents share one
+# model in build/cov/models, built once under a lock, so the split runs of a
+# variant and the top-level suites of one build use one model. The key is
+# taken when the run starts, after its generated sources are made, and
+# covers the contents of rtl/, the checkers and the suite's own sources, so
+# an edited file gives a new model.
 cov-run:
-	@rm -rf $(RUN_DIR)/results.xml $(RUN_DIR)/sim.rc $(RUN_DIR)/coverage.dat && mkdir -p $(RUN_DIR) $(COV_MODEL)
-	@echo "$(RUN_LABEL): building for coverage in $(COV_MODEL)"
-	@if flock $(COV_MODEL)/.lock $(SHELL) -c ' \
-	        test -f $(COV_MODEL)/built && test -n "$(COV_SHARED)" && exit 0; \
-	        rm -rf $(COV_MODEL)/obj $(COV_MODEL)/built; \
+	@rm -rf $(RUN_DIR)/results.xml $(RUN_DIR)/sim.rc $(RUN_DIR)/coverage.dat && mkdir -p $(RUN_DIR)
+	@key=$$({ echo '$(TOPLEVEL) $(SIM_SOURCES) $(VERILATOR_FLAGS) $(VERILATOR_OPT)'; \
+	        find rtl dv/checkers -type f | sort | xargs cat; cat $(SOURCES); } | md5sum | cut -c1-12); \
+	model=$(BUILD)/cov/models/$$key; mkdir -p $$model; \
+	echo "$(RUN_LABEL): Verilator model $$model"; \
+	if flock $$model/.lock $(SHELL) -c ' \
+	        test -f '$$model'/built && exit 0; \
+	        rm -rf '$$model'/obj; \
 	        SECONDS=0; \
-	        $(VERILATOR) $(VERILATOR_FLAGS) -Mdir $(COV_MODEL)/obj $(SIM_SOURCES) \
-	            $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(COV_MODEL)/build.log 2>&1 && \
-	        $(VERILATOR_CACHE) $(MAKE) -s -j$(shell nproc) -C $(COV_MODEL)/obj -f Vtop.mk $(VERILATOR_OPT) \
-	            >> $(COV_MODEL)/build.log 2>&1 && \
-	        echo "$(RUN_LABEL): model built in $$SECONDS s" && touch $(COV_MODEL)/built'; then \
-	    $(COCOTB_ENV) timeout $(TIMEOUT) $(COV_MODEL)/obj/Vtop +verilator+seed+$(SEED) \
+	        $(VERILATOR) $(VERILATOR_FLAGS) -Mdir '$$model'/obj $(SIM_SOURCES) \
+	            $(COCOTB_SHARE)/lib/verilator/verilator.cpp > '$$model'/build.log 2>&1 && \
+	        $(VERILATOR_CACHE) $(MAKE) -s -j$(shell nproc) -C '$$model'/obj -f Vtop.mk $(VERILATOR_OPT) \
+	            >> '$$model'/build.log 2>&1 && \
+	        echo "$(RUN_LABEL): model built in $$SECONDS s" && touch '$$model'/built'; then \
+	    $(COCOTB_ENV) timeout $(TIMEOUT) $$model/obj/Vtop +verilator+seed+$(SEED) \
 	        +verilator+rand+reset+2 +verilator+coverage+file+$(abspath $(RUN_DIR))/coverage.dat \
 	        > $(RUN_DIR)/sim.log 2>&1; echo $$? > $(RUN_DIR)/sim.rc; \
-	else echo "$(RUN_LABEL): build failed, see $(COV_MODEL)/build.log"; fi
+	else echo "$(RUN_LABEL): build failed, see $$model/build.log"; fi
 	@sed -n 's/^\[\([0-9]*\)\] \(%Error: .*\)/\1 \2/p' $(RUN_DIR)/sim.log \
 	    > $(RUN_DIR)/errors.txt 2>/dev/null || true
 
