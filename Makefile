@@ -20,7 +20,8 @@ SUITES := $(foreach suite,$(FIRST_SUITES),$(filter $(suite),$(ALL_SUITES))) \
     $(filter-out $(FIRST_SUITES),$(filter top-%,$(ALL_SUITES))) \
     $(filter-out $(FIRST_SUITES) top-%,$(ALL_SUITES))
 
-.PHONY: help test coverage lint elab formal mutants suite run-one lint-files FORCE
+.PHONY: help test coverage record suite-runs record-runs lint elab formal mutants suite run-one \
+    lint-files FORCE
 
 # BUILDS
 DESIGN_TOP    := skd_gnssdo
@@ -58,13 +59,34 @@ top-%:
 long-%:
 	+@$(MAKE) --no-print-directory suite SUITE=$@ SUITE_DIR=dv/top/$*/long
 
-# The closing count is also kept in build/sim/total.txt, for .ci/run.
-test:
-	@rm -rf $(BUILD)/sim/*/*/counts $(BUILD)/sim/*/variants $(BUILD)/sim/*/*.runs \
-	    $(BUILD)/sim/total.txt
-	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=sim
-	@$(PYTHON) dv/results.py total --dir $(BUILD)/sim $(SUITES) | tee $(BUILD)/sim/total.txt; \
+# CI RUNS
+# Every suite runs once under Verilator with coverage and assertions on, from
+# random state, and make test and make coverage read the same runs. The
+# simulator of record runs RECORD_SUITES in CI, for the checks that need four
+# states ($isunknown on the RAM wrappers and the multiplier) and for the
+# top-level checkers under the simulator of record on each build. make record
+# runs every suite there, outside CI.
+RECORD_SUITES := top-smoke unit-ram_1rw unit-ram_1r1w unit-alu
+
+suite-runs:
+	@rm -rf $(BUILD)/cov/*/*/counts $(BUILD)/cov/*/*/coverage.dat $(BUILD)/cov/*/variants \
+	    $(BUILD)/cov/*/*.runs
+	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=cov
+
+record-runs:
+	@rm -rf $(BUILD)/sim/*/*/counts $(BUILD)/sim/*/variants $(BUILD)/sim/*/*.runs
+	-+@$(MAKE) --no-print-directory -k -O $(RECORD_SUITES) MODE=sim
+
+# The closing count is also kept in build/total.txt, for .ci/run.
+test: suite-runs record-runs
+	@$(PYTHON) dv/results.py total $(addprefix $(BUILD)/cov/,$(SUITES)) \
+	    $(addprefix $(BUILD)/sim/,$(RECORD_SUITES)) | tee $(BUILD)/total.txt; \
 	    exit $${PIPESTATUS[0]}
+
+record:
+	@rm -rf $(BUILD)/sim/*/*/counts $(BUILD)/sim/*/variants $(BUILD)/sim/*/*.runs
+	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=sim
+	@$(PYTHON) dv/results.py total $(addprefix $(BUILD)/sim/,$(SUITES))
 
 # The figures are taken over rtl/ less the exclusions, each of which has its
 # reason in the exclusions file. A figure under the target fails the run
@@ -72,16 +94,11 @@ test:
 COVERAGE_TARGET     := 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.rst
 
-coverage:
-	@rm -rf $(BUILD)/cov/*/*/counts $(BUILD)/cov/*/*/coverage.dat $(BUILD)/cov/*/variants \
-	    $(BUILD)/cov/*/*.runs \
-	    $(BUILD)/cov/models
-	-+@$(MAKE) --no-print-directory -k -O $(SUITES) MODE=cov COV_SHARED=1
+coverage: suite-runs
 	@status=0; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	$(PYTHON) dv/results.py coverage --data $(BUILD)/cov/merged.dat --target $(COVERAGE_TARGET) \
 	    --exclusions $(COVERAGE_EXCLUSIONS) --known-list $(KNOWN_ISSUES) || status=1; \
-	$(PYTHON) dv/results.py total --dir $(BUILD)/cov $(SUITES) || status=1; \
 	exit $$status
 
 # Each row of dv/mutants/mutants.rst is applied to its own copy of the tree.

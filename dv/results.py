@@ -96,10 +96,12 @@ def run(args):
 
 
 def total(args):
-    root = Path(args.dir)
+    # Each argument is the folder of one suite in one mode, such as
+    # build/cov/unit-fifo.
     passed = failed = known_failed = 0
-    for suite in args.suites:
-        variants_file = root / suite / "variants"
+    for folder in map(Path, args.suites):
+        suite = f"{folder.parent.name}/{folder.name}"
+        variants_file = folder / "variants"
         variants = variants_file.read_text().split() if variants_file.exists() else []
         if not variants:
             failed += 1
@@ -107,10 +109,10 @@ def total(args):
         # A split variant lists its runs in VARIANT.runs.
         runs = []
         for variant in variants:
-            runs_file = root / suite / f"{variant}.runs"
+            runs_file = folder / f"{variant}.runs"
             runs += runs_file.read_text().split() if runs_file.exists() else [variant]
         for variant in runs:
-            counts = root / suite / variant / "counts"
+            counts = folder / variant / "counts"
             if not counts.exists():
                 failed += 1
                 print(f"{suite} {variant}: FAILED: no counts")
@@ -274,7 +276,6 @@ def main():
     one.add_argument("--known-list", default="")
     one.add_argument("--build", default="")
     every = commands.add_parser("total")
-    every.add_argument("--dir", required=True)
     every.add_argument("suites", nargs="*")
     proofs = commands.add_parser("formal")
     proofs.add_argument("--dir", required=True)

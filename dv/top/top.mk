@@ -1,13 +1,11 @@
 # Shared build of the top-level suites: the whole design with every bound
-# checker, in both builds unless a suite narrows VARIANTS. Under make
-# coverage they run on the large build alone, whose lines are those of the
-# small build, while make test runs both.
+# checker, in both builds unless a suite narrows VARIANTS.
 TOPLEVEL      := skd_gnssdo
 FILELISTS     := rtl/skd_gnssdo.f
 CHECKERS      := $(sort $(filter-out %_bind.sv,$(wildcard dv/checkers/*.sv))) \
                  $(sort $(wildcard dv/checkers/*_bind.sv))
 INCDIRS       := rtl/include rtl/alu
-VARIANTS      := $(if $(filter cov,$(MODE)),large,small large)
+VARIANTS      := small large
 SPLIT         := each
 RANDOM_START   = $(sort $(basename $(notdir $(filter %.v,$(shell cat rtl/skd_gnssdo.f rtl/common/skd_common.f)))))
 TIMEOUT       := 900
