@@ -15,21 +15,29 @@ Failing tests
 In every case below the design agrees with the float64 model, and the test
 misses a target of its own. None shows a fault of the design.
 
+Each entry quotes the failure that it covers, in a sentence of the form
+"It fails with ``text``". A listed test that fails in any other way fails
+its make target (dv/README.rst, "Results"). Only the first line of the
+failure message is compared, so a second problem that a test reports after
+the listed one is not seen.
+
 - ``top-stat_allan`` ``test_theory_random_walk_fm`` in the long and
   long-large runs (outside CI): at the suite's fixed seed the level-4 and
   level-5 B-GNSS estimates lie above their 95% confidence intervals (level 5
-  5.632e-14 against [2.984e-14, 5.350e-14], edf 91.1). The variance and the
-  edf are taken exactly from the test's discrete generator and the rounding
-  to fine units, and the model gives the same estimates. The target asks
-  every estimate to lie in its own 95% interval, so some estimates will
-  miss it by chance. The 200-epoch form of ``make test`` passes at the same
-  seed. The earlier 400-epoch form, no longer run, missed at level 1 B-GNSS
+  5.632e-14 against [2.984e-14, 5.350e-14], edf 91.1). It fails with
+  ``random_walk_fm level 4 BG:``. The variance and the edf are taken
+  exactly from the test's discrete generator and the rounding to fine
+  units, and the model gives the same estimates. The target asks every
+  estimate to lie in its own 95% interval, so some estimates will miss it
+  by chance. The 200-epoch form of ``make test`` passes at the same seed.
+  The earlier 400-epoch form, no longer run, missed at level 1 B-GNSS
   (3.518e-15 against [2.339e-15, 3.452e-15], edf 203.9).
 - ``top-stat_allan`` ``test_theory_white_fm`` in the long and long-large
   runs (outside CI): the level-0 A-GNSS and A-B and the level-4 B-GNSS
   estimates lie just outside their 95% intervals (level 0 A-GNSS 1.1530e-14
   against [1.1761e-14, 1.3261e-14], edf 2132.2), with every result within
-  1.13e-7 of the model. These are chance misses of the same target.
+  1.13e-7 of the model. It fails with ``white_fm level 0 AG:``. These are
+  chance misses of the same target.
 - ``top-interval`` ``test_interval_20us_round_trip_loop`` on the large
   build: B starts 3e-6 off A with its frequency estimate at zero. In the
   sixth epoch, the first on measured variances (MIN_PAIRS 2), the model
@@ -37,7 +45,8 @@ misses a target of its own. None shows a fault of the design.
   its frequency. The design drops B in the same epoch and agrees with the
   model in every compared value (ensemble time within 0.0006 ps). B then
   holds no weight at either interval change, so the case fails its own
-  precondition that B is in the ensemble across the changes. The case
+  precondition that B is in the ensemble across the changes. It fails
+  with ``B holds no share of the model's ensemble at the change``. The case
   passes on the small build, and
   ``test_interval_20us_round_trip_loop_slow_b`` runs the same loop with B
   3e-7 off A.
@@ -45,7 +54,8 @@ misses a target of its own. None shows a fault of the design.
   fails in the same way on the small build. The model and the design drop
   B in the seventh epoch, the first on measured variances, the ensemble
   time stays within 0.0015 ps of the model, and B holds no weight at either
-  change. The one-way change to 1 ms with B 1e-7 off A
+  change. It fails with ``B holds no share of the model's ensemble at the
+  change``. The one-way change to 1 ms with B 1e-7 off A
   (``test_interval_1ms_b_offset``) keeps B in the ensemble and passes, and
   so does the round trip with B 3e-7 off A
   (``test_interval_1ms_round_trip_loop_slow_b``, ensemble time within

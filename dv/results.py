@@ -11,16 +11,16 @@ def read_tests(results):
     tests = []
     for case in ElementTree.parse(results).getroot().iter("testcase"):
         props = {p.get("name"): p.get("value") for p in case.iter("property")}
-        problem = None
+        problems = []
         for tag in ("failure", "error"):
             node = case.find(tag)
             if node is not None:
-                problem = (node.get("message") or tag).splitlines()[0]
+                problems.append(((node.get("message") or "").strip() or tag).splitlines()[0])
         if case.find("skipped") is not None:
-            problem = "skipped"
+            problems = ["skipped"]
         start = float(props.get("sim_time_start", "nan"))
         stop = float(props.get("sim_time_stop", "nan"))
-        tests.append({"name": case.get("name"), "problem": problem,
+        tests.append({"name": case.get("name"), "problems": problems,
                       "start_ps": start * 1000.0, "stop_ps": stop * 1000.0})
     return tests
 
@@ -32,6 +32,19 @@ def read_errors(path):
             time, _, message = line.partition(" ")
             errors.append((float(time), message))
     return errors
+
+
+def listed_entries(listed, runs, test):
+    # The bullets that name the run (and the test, if given), with the
+    # fragments of their sentences of the form: It fails with ``FRAGMENT``.
+    entries = []
+    for bullet in re.split(r"\n(?=- |\S)", listed):
+        if not bullet.startswith("- "):
+            continue
+        text = " ".join(bullet.split())
+        if any(is_listed(name, text) for name in runs) and (not test or is_listed(test, text)):
+            entries.append(re.findall(r"It fails with ``(.+?)``", text))
+    return entries
 
 
 def run(args):
@@ -54,36 +67,53 @@ def run(args):
     for time, message in errors:
         owner = [t for t in tests if t["start_ps"] <= time]
         if owner:
-            owner[-1]["problem"] = owner[-1]["problem"] or message
+            owner[-1]["problems"].append(message)
         else:
             extra.append(f"at {time:.0f} ps: {message}")
-    if rc and not errors and tests and all(t["problem"] is None for t in tests):
+    if rc and not errors and tests and all(not t["problems"] for t in tests):
         extra.append(f"simulator exit status {rc}")
 
+    # A known failure counts only when every problem of the test contains a
+    # fragment that its entry gives.
     known = args.known.split()
-    listed = Path(args.known_list).read_text() if Path(args.known_list).exists() else ""
+    listed = read_listed(args.known_list)
+    runs = {args.name, args.name.split(".")[0]}
     passed = failed = known_failed = 0
     failures = []
-    # In the coverage build a whole run may also be listed, as
-    # coverage/SUITE or coverage/SUITE.VARIANT.
-    build_known = bool(args.build) and any(
-        is_listed(f"{args.build}/{name}", listed) for name in (args.name, args.name.split(".")[0]))
     for test in tests:
-        is_known = "all" in known or test["name"] in known or build_known
-        label = args.name if "all" in known else test["name"]
-        if test["problem"] is None:
+        is_known = "all" in known or test["name"] in known
+        problems = test["problems"]
+        if not problems:
             passed += 1
             note = " (listed as a known failure)" if is_known else ""
             print(f"  {shown} {test['name']}: passed{note}")
-        elif is_known and (build_known or label in listed):
+            continue
+
+        entries = []
+        if is_known:
+            entries = listed_entries(listed, runs, None if "all" in known else test["name"])
+        fragments = [fragment for entry in entries for fragment in entry]
+        matched = [any(" ".join(fragment.split()) in " ".join(problem.split())
+                       for fragment in fragments) for problem in problems]
+        if fragments and all(matched):
             known_failed += 1
-            print(f"  {shown} {test['name']}: known failure: {test['problem']}")
-        else:
-            failed += 1
-            if is_known:
-                test["problem"] += f" (marked known but not named in {args.known_list})"
-            print(f"  {shown} {test['name']}: FAILED: {test['problem']}")
-            failures.append(f"test {test['name']}: {test['problem']}")
+            print(f"  {shown} {test['name']}: known failure: {problems[0]}")
+            continue
+
+        # Report the first problem that no fragment covers.
+        failed += 1
+        problem = problems[matched.index(False)]
+        if len(problems) > 1:
+            problem += f" (and {len(problems) - 1} more)"
+        if fragments:
+            problem += f" (not the failure listed in {args.known_list})"
+        elif entries:
+            problem += f" (marked known but its entry in {args.known_list} gives no failure)"
+        elif is_known:
+            named = args.name if "all" in known else f"{args.name.split('.')[0]} and the test"
+            problem += f" (marked known but no entry in {args.known_list} names {named})"
+        print(f"  {shown} {test['name']}: FAILED: {problem}")
+        failures.append(f"test {test['name']}: {problem}")
     for problem in extra:
         failed += 1
         print(f"  {shown}: FAILED: {problem}")
@@ -272,7 +302,6 @@ def main():
     one.add_argument("--part", default="")
     one.add_argument("--known", default="")
     one.add_argument("--known-list", default="")
-    one.add_argument("--build", default="")
     every = commands.add_parser("total")
     every.add_argument("--dir", required=True)
     every.add_argument("suites", nargs="*")
