@@ -193,7 +193,7 @@ FORCE:
 
 run-one: $(MODE)-run
 	@$(PYTHON) dv/results.py run --dir $(RUN_DIR) --name $(RUN_NAME) $(if $(PART),--part $(PART)) \
-	    --known "$(KNOWN_FAIL)" --known-list $(KNOWN_ISSUES) $(if $(filter cov,$(MODE)),--build coverage)
+	    --known "$(KNOWN_FAIL)" --known-list $(KNOWN_ISSUES)
 endif
 
 include $(sort $(wildcard tools/*.mk))
