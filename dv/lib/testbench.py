@@ -17,7 +17,7 @@ def start_clock(clk, period_ps=CLOCK_PERIOD_PS):
     # clk. The low level is written at once, so that an edge trigger set
     # after this call never sees the step from the start value.
     clk.set(Immediate(0))
-    return Clock(clk, period_ps, unit="ps").start(start_high=False)
+    return Clock(clk, period_ps, unit="ps", impl="gpi").start(start_high=False)
 
 
 async def reset(clk, rst, cycles=4):

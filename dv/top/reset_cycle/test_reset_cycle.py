@@ -94,7 +94,7 @@ async def test_first_reset_from_random_start(dut):
     dut.tdc_code.value = 0
     hold_requests(dut)
     await Timer(CLOCK_PERIOD_PS // 4, unit="ps")
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps").start(start_high=False))
+    Clock(dut.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
     start_watchdog(dut.clk, 20_000)
     await Timer(CLOCK_PERIOD_PS // 2 - SAMPLE_BEFORE_RISE_PS, unit="ps")
     log_before_first_edge(dut)
