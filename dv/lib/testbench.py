@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 CLOCK_PERIOD_PS = 2084
 
@@ -28,12 +28,18 @@ async def reset(clk, rst, cycles=4):
     rst.value = 0
 
 
-async def _watch(clk, cycles):
-    await ClockCycles(clk, cycles)
+async def _watch(clk, cycles, period_ps):
+    # Count the first and the last edge and sleep through the rest in one
+    # timer, which ends mid-cycle, so that the bound is the same edge as with
+    # ClockCycles without waking on every edge.
+    await RisingEdge(clk)
+    if cycles > 1:
+        await Timer((cycles - 1) * period_ps - period_ps // 2, unit="ps")
+        await RisingEdge(clk)
     raise WatchdogExpired(f"cycle watchdog expired after {cycles} cycles")
 
 
-def start_watchdog(clk, cycles):
+def start_watchdog(clk, cycles, period_ps=CLOCK_PERIOD_PS):
     # Bound every test in clock cycles, so that a hang fails the test instead
     # of running into the wall-clock limit of the run.
-    return cocotb.start_soon(_watch(clk, cycles))
+    return cocotb.start_soon(_watch(clk, cycles, period_ps))
