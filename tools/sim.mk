@@ -56,12 +56,12 @@ sim-run:
 # at the default -Os.
 # Line coverage in Verilator also counts each branch of an if or case, which
 # verilator_coverage reports as branch coverage.
-VERILATOR_FLAGS = --cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
+VERILATOR_FLAGS = --cc --exe --vpi --public-params dv/verilator/$(TOPLEVEL).vlt --prefix Vtop -o Vtop \
     --top-module $(TOPLEVEL) --timescale $(TIMESCALE) --assert \
     --coverage-line --coverage-user -x-assign unique -x-initial unique --output-split 4000 \
     -Wno-fatal \
     -LDFLAGS "-Wl,-rpath,$(COCOTB_LIBDIR) -L$(COCOTB_LIBDIR) -lcocotbvpi_verilator"
-VERILATOR_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VERILATOR_OPT = OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Every model compiles the same runtime library, so ccache, where present,
 # keeps one copy of it in build/ccache.
