@@ -75,12 +75,12 @@ VERILATOR_CACHE = $(if $(shell command -v ccache),CCACHE_DIR=$(abspath $(BUILD))
 # model in build/cov/models, built once under a lock, so the split runs of a
 # variant and the top-level suites of one build use one model. The key is
 # taken when the run starts, after its generated sources are made, and
-# covers the contents of rtl/, the checkers and the suite's own sources, so
-# an edited file gives a new model.
+# covers the contents of rtl/, the checkers, the public lists and the
+# suite's own sources, so an edited file gives a new model.
 cov-run:
 	@rm -rf $(RUN_DIR)/results.xml $(RUN_DIR)/sim.rc $(RUN_DIR)/coverage.dat && mkdir -p $(RUN_DIR)
 	@key=$$({ echo '$(TOPLEVEL) $(SIM_SOURCES) $(VERILATOR_FLAGS) $(VERILATOR_OPT)'; \
-	        find rtl dv/checkers -type f | sort | xargs cat; cat $(SOURCES); } | md5sum | cut -c1-12); \
+	        find rtl dv/checkers dv/verilator -type f | sort | xargs cat; cat $(SOURCES); } | md5sum | cut -c1-12); \
 	model=$(BUILD)/cov/models/$$key; mkdir -p $$model; \
 	echo "$(RUN_LABEL): Verilator model $$model"; \
 	if flock $$model/.lock $(SHELL) -c ' \
