@@ -133,9 +133,29 @@ def read_listed(path):
     return Path(path).read_text() if path and Path(path).exists() else ""
 
 
+def read_entries(text):
+    # An entry is a bullet at the margin with its indented lines, joined
+    # into one line so that a name broken across lines still matches.
+    entries = []
+    inside = False
+    for line in text.splitlines():
+        if line.startswith("- "):
+            entries.append(line[2:])
+            inside = True
+        elif inside and (line.startswith(" ") or not line.strip()):
+            entries[-1] += " " + line
+        else:
+            inside = False
+    return [" ".join(entry.split()) for entry in entries]
+
+
+def timeout_listed(label, entries):
+    return any(f"``{label}``" in entry and re.search(r"\bTIMEOUT\b", entry) for entry in entries)
+
+
 def formal(args):
     root = Path(args.dir)
-    listed = read_listed(args.known_list)
+    entries = read_entries(read_listed(args.known_list))
     passed = failed = known_failed = 0
     for task in args.tasks:
         unit, name, case = task.split(".", 2)
@@ -144,11 +164,15 @@ def formal(args):
         fields = result.read_text().split() if result.exists() else []
         status = fields[0] if fields else "ERROR"
         detail = f"{fields[1]} s of {fields[2]} s" if len(fields) == 3 else "no result"
+        tolerated = timeout_listed(label, entries)
+
+        # Only a time-out of a task whose entry says TIMEOUT is let through.
+        # A counterexample, an error or a missing result always fails.
         if status == "PASS":
             passed += 1
-            note = " (listed as a known failure)" if is_listed(label, listed) else ""
+            note = " (listed as a known time-out)" if tolerated else ""
             print(f"formal: {label}: PASS ({detail}){note}")
-        elif is_listed(label, listed):
+        elif status == "TIMEOUT" and tolerated:
             known_failed += 1
             print(f"formal: {label}: known failure: {status} ({detail})")
         else:
