@@ -3,7 +3,8 @@ SBY              ?= sby
 FORMAL_DIR        = $(BUILD)/formal
 FORMAL_FILES     := $(sort $(wildcard formal/*/*.sby))
 FORMAL_TIMEOUT   ?= 540
-FORMAL_DEADLINE  ?= 600
+FORMAL_DEADLINE  ?= 900
+FORMAL_JOBS      ?= $(shell nproc)
 
 # Each task is a target of its own, named UNIT.FILE.TASK, so that make -j
 # runs them in parallel. A file without tasks has the task default.
@@ -11,23 +12,24 @@ formal_tasks = $(or $(shell $(SBY) --dumptasks $(1) 2> /dev/null),default)
 FORMAL_TASKS = $(eval FORMAL_TASKS := $(foreach file,$(FORMAL_FILES),\
     $(foreach task,$(call formal_tasks,$(file)),\
     $(notdir $(patsubst %/,%,$(dir $(file)))).$(basename $(notdir $(file))).$(task))))$(FORMAL_TASKS)
-FORMAL_JOBS ?= $(words $(FORMAL_TASKS))
+FORMAL_ORDER = $(filter $(FORMAL_TASKS),$(FIRST_FORMAL)) $(filter-out $(FIRST_FORMAL),$(FORMAL_TASKS))
 
 .PHONY: formal formal-tasks
 
-# Every task starts at once, because each solver is single-threaded and the
-# short tasks soon leave the cores to the long ones, so the tasks run outside
-# the job slots of an outer make -j. A task gets FORMAL_TIMEOUT seconds, but
-# never more than is left of FORMAL_DEADLINE after the target started. A
-# proof stopped either way is undecided and fails.
+# The tasks run FORMAL_JOBS at a time (one per core, each solver is
+# single-threaded), longest first, in a make of their own outside the job
+# slots of an outer make -j. A task gets FORMAL_TIMEOUT seconds, but never
+# more than is left of FORMAL_DEADLINE after the target started. A proof
+# stopped either way is undecided and fails.
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@date +%s > $(FORMAL_DIR)/start
 	-@MAKEFLAGS= $(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-tasks BUILD=$(BUILD) \
-	    SBY=$(SBY) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_DEADLINE=$(FORMAL_DEADLINE)
+	    SBY=$(SBY) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) FORMAL_DEADLINE=$(FORMAL_DEADLINE) \
+	    FORMAL_TASKS="$(FORMAL_TASKS)"
 	@$(PYTHON) dv/results.py formal --dir $(FORMAL_DIR) --known-list $(KNOWN_ISSUES) $(FORMAL_TASKS)
 
-formal-tasks: $(addprefix formal-task-,$(FORMAL_TASKS))
+formal-tasks: $(addprefix formal-task-,$(FORMAL_ORDER))
 
 formal-task-%:
 	@set -- $(subst ., ,$*); unit=$$1 name=$$2 task=$$3; \
@@ -39,5 +41,6 @@ formal-task-%:
 	(cd formal/$$unit && timeout -k 10 $$limit $(SBY) -f -d $$work $$name.sby \
 	    $$(test $$task = default || echo $$task)) > $$work.log 2>&1; rc=$$?; \
 	status=$$(awk '{print $$1; exit}' $$work/status 2>/dev/null); \
-	if [ $$rc = 124 -o $$rc = 137 ]; then status=TIMEOUT; fi; \
+	if [ $$rc = 124 -o $$rc = 137 ]; then status=TIMEOUT; \
+	elif [ $$rc != 0 -a "$$status" = PASS ]; then status=ERROR; fi; \
 	echo "$${status:-ERROR} $$SECONDS $$limit" > $$result
