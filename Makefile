@@ -20,7 +20,13 @@ SUITES := $(foreach suite,$(FIRST_SUITES),$(filter $(suite),$(ALL_SUITES))) \
     $(filter-out $(FIRST_SUITES),$(filter top-%,$(ALL_SUITES))) \
     $(filter-out $(FIRST_SUITES) top-%,$(ALL_SUITES))
 
-.PHONY: help test coverage lint elab formal mutants suite run-one lint-files FORCE
+# The proof tasks of make formal start in this order, longest first, and the
+# tasks not named here (each under 15 s) follow.
+FIRST_FORMAL := dnl.dnl_mono.written tsc.merge.once tod.tod_inc.prove dnl.dnl_mono.multiply \
+    dnl.dnl_mono.range dnl.dnl_mono.order tod.tod_counter.default tsc.merge.order \
+    dnl.dnl_scale.scale_same
+
+.PHONY: help test coverage lint elab formal formal-planted mutants suite run-one lint-files FORCE
 
 # BUILDS
 DESIGN_TOP    := skd_gnssdo
@@ -42,7 +48,7 @@ LIBRARY_PARAMS_skd_ram_1r1w      := DEPTH=300 WIDTH=100 ADDR_W=9
 LIBRARY_PARAMS_skd_event_counter := WIDTH=32 STEP_W=6
 
 help:
-	@echo "targets: test coverage lint elab formal mutants unit-NAME top-NAME long-NAME"
+	@echo "targets: test coverage lint elab formal formal-planted mutants unit-NAME top-NAME long-NAME"
 	@echo "suites: $(SUITES)"
 
 # SUITES
@@ -87,6 +93,11 @@ coverage:
 # Each row of dv/mutants/mutants.rst is applied to its own copy of the tree.
 mutants:
 	@$(PYTHON) dv/mutants/run.py
+
+# Each row of formal/planted.rst is planted in its own copy of the tree, and
+# the copy's make formal must fail on a counterexample in the row's task.
+formal-planted:
+	@$(PYTHON) formal/planted.py
 
 # Every committed RTL file is in the design's file list, and every file
 # there exists.
