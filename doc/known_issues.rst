@@ -5,9 +5,10 @@ Each entry names a failing or missing check, a missed target or a
 limitation, with its reason and what a user of the block does about it. The
 first three sections are limits of the verification and of the layout runs,
 and none of them changes what the block does. The limitations that a user
-of the block meets are in the last section. A test, formal task or mutant
-named here still runs and is reported, but its failure does not fail its
-make target.
+of the block meets are in the last section. A test or mutant named here
+still runs and is reported, but its failure does not fail its make target.
+A formal task fails ``make formal`` on any result but PASS, unless it ends in
+a time-out and its entry names it with the word TIMEOUT.
 
 Failing tests
 -------------
@@ -124,15 +125,6 @@ the product. Each entry says what is left open.
   keys wrap. It checks that no record leaves while an older one is held.
   The order across two steps is checked in simulation by ``make unit-tsc``
   (``step_in_flight``).
-- ``formal`` task ``tod/tod_inc prove`` was stopped at its 540 s limit in
-  one ``make formal`` run under a load average of about 25 from other work,
-  and ``dnl/dnl_mono written`` took 434 s in that run. Both pass in 114 to
-  150 s otherwise.
-- ``formal`` task ``tsc/merge once`` took 548 s and then 485 s in two runs
-  of ``make formal-task-tsc.merge.once`` under a load average of 25 to 40.
-  The tree before the group FIFO became one FIFO took 475 s beside the
-  second run, so the task can reach the 540 s limit of ``make formal`` on
-  a loaded machine whichever FIFO it reads.
 - The coarse count has no preset, so its wrap is tested at the top on a
   count that the testbench deposits in the counter and in its modulo-48
   count in cycle 1 (``make top-wrap``). The deposit also clears the flag of
