@@ -6,9 +6,10 @@ limitation, with its reason and what a user of the block does about it. The
 first three sections are limits of the verification and of the layout runs,
 and none of them changes what the block does. The limitations that a user
 of the block meets are in the last section. A test or mutant named here
-still runs and is reported, but its failure does not fail its make target.
-A formal task fails ``make formal`` on any result but PASS, unless it ends in
-a time-out and its entry names it with the word TIMEOUT.
+still runs and is reported. The failure that a test's entry quotes does not
+fail its make target, and any other failure of the test does. A formal task
+fails ``make formal`` on any result but PASS, unless it ends in a time-out
+and its entry names it with the word TIMEOUT.
 
 Failing tests
 -------------
