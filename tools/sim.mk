@@ -51,9 +51,10 @@ sim-run:
 	    $(RUN_DIR)/sim.log > $(RUN_DIR)/errors.txt
 
 # VERILATOR
-# The model is split into small files and compiled at -O1 (-O0 for the code
+# The model is split into small files and compiled at -O2 (-O0 for the code
 # that runs once), because a large unit otherwise spends minutes in one file
-# at the default -Os.
+# at the default -Os. Only the signals of dv/verilator/TOPLEVEL.vlt are
+# public, because a model with every signal public runs at half the speed.
 # Line coverage in Verilator also counts each branch of an if or case, which
 # verilator_coverage reports as branch coverage.
 VERILATOR_FLAGS = --cc --exe --vpi --public-params dv/verilator/$(TOPLEVEL).vlt --prefix Vtop -o Vtop \
