@@ -29,7 +29,10 @@ formal:
 	    FORMAL_TASKS="$(FORMAL_TASKS)"
 	@$(PYTHON) dv/results.py formal --dir $(FORMAL_DIR) --known-list $(KNOWN_ISSUES) $(FORMAL_TASKS)
 
-formal-tasks: $(addprefix formal-task-,$(FORMAL_ORDER))
+# The task list asks SymbiYosys for the tasks of every file, so it is
+# expanded only when formal-tasks is built and not each time make starts.
+.SECONDEXPANSION:
+formal-tasks: $$(addprefix formal-task-,$$(FORMAL_ORDER))
 
 formal-task-%:
 	@set -- $(subst ., ,$*); unit=$$1 name=$$2 task=$$3; \
