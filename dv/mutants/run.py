@@ -14,6 +14,8 @@ WORK = Path("build/mutants")
 FIELDS = ["kind", "place", "operator", "old", "new", "test"]
 PROOFS = Path("dv/mutants/equiv")
 PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "1800"))
+MODE = "sim"  # the simulator of record
+ENDED_EARLY = "the simulation ended prematurely"  # cocotb, when a run stops inside a test
 
 
 def read_rows():
@@ -75,41 +77,61 @@ def run_proof(tree, name):
     return "not run", f"proof ended {status}"
 
 
+def parse_test(test):
+    # SUITE[.VARIANT]:CASE, as in unit-lbk.small:rise_hold
+    target, _, case = test.partition(":")
+    suite, _, variant = target.partition(".")
+    return suite, variant, case
+
+
 def run_test(tree, test):
     if test.startswith("proof:"):
         return run_proof(tree, test.partition(":")[2])
-    target, _, testcase = test.partition(":")
-    command = ["make", "--no-print-directory", target]
-    if testcase:
-        # The filter is a search over module.test, so it is anchored on both
-        # sides to keep test_x from also running test_x_long.
-        command.append(f"TESTCASE=\\.{testcase}\\b")
+    suite, variant, case = parse_test(test)
+    if not case:
+        return "not run", f"{test} names no test case"
+
+    # The filter is a search over module.test, so it is anchored on both
+    # sides to keep test_x from also running test_x_long. STOP_AT_ERROR ends
+    # the simulation at its first assertion error, and make stops after the
+    # first variant that fails.
+    command = ["make", "--no-print-directory", suite, f"MODE={MODE}", "STOP_AT_ERROR=1",
+               f"TESTCASE=\\.{case}\\b"]
+    if variant:
+        command.append(f"VARIANTS={variant}")
     with open(tree / "mutant.log", "w") as log:
         subprocess.run(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT)
-    runs = [path.parent for path in sorted((tree / "build/sim").glob(f"{target}/*/counts"))]
+
+    runs = [path.parent for path in
+            sorted((tree / "build" / MODE / suite).glob(f"{variant or '*'}/counts"))]
     if not runs:
         return "not run", "no results"
-    ran = set()
-    kill = problem = None
+    ran = False
     for run in runs:
         failures = (run / "failures").read_text().splitlines()
         results = run / "results.xml"
-        names = ({case.get("name") for case in ElementTree.parse(results).getroot().iter("testcase")}
+        names = ({entry.get("name") for entry in ElementTree.parse(results).getroot().iter("testcase")}
                  if results.exists() else set())
         # A variant whose test module lacks the named case runs nothing.
-        if testcase and not names and failures == ["run: no test ran"]:
+        if not names and failures == ["run: no test ran"]:
             continue
-        ran |= names
-        kill = kill or next((line for line in failures if line.startswith("test ")), None)
-        problem = problem or next((line for line in failures if not line.startswith("test ")), None)
-    if kill:
-        return "killed", kill
-    if problem:
-        return "not run", problem
-    if testcase and testcase not in ran:
-        return "not run", f"no test named {testcase} ran"
+        ran = ran or case in names
+        problem = next((line for line in failures if not line.startswith(f"test {case}: ")), None)
+        if problem:
+            return "not run", problem
+        failure = next((line for line in failures if line.startswith(f"test {case}: ")), None)
+        if failure and ENDED_EARLY in failure:
+            # A simulation that ends in the middle of the case is a kill only
+            # when the simulator reported an error, because a crash or a
+            # wall-clock stop ends it the same way.
+            errors = (run / "errors.txt").read_text().split("\n") if (run / "errors.txt").exists() else [""]
+            if not errors[0].strip():
+                return "not run", "the simulation ended early with no error reported"
+            return "killed", f"test {case}: {errors[0].partition(' ')[2]}"
+        if failure:
+            return "killed", failure
     if not ran:
-        return "not run", "no test ran"
+        return "not run", f"no test named {case} ran"
     return "passed", ""
 
 
@@ -170,11 +192,19 @@ def main():
             return ("survived" if status == "passed" else status), detail
         return "not run", "line gone"
 
+    # The proofs take minutes where a case takes seconds, so they start first.
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline_runs = {test: pool.submit(run_baseline, test) for test in tests}
-        row_runs = [pool.submit(run_row, row) for row in rows]
+        baseline_runs = {}
+        row_runs = {}
+        for proofs in (True, False):
+            for test in tests:
+                if test.startswith("proof:") == proofs:
+                    baseline_runs[test] = pool.submit(run_baseline, test)
+            for row in rows:
+                if row["test"].startswith("proof:") == proofs:
+                    row_runs[row["name"]] = pool.submit(run_row, row)
         baseline_outcomes = {test: run.result() for test, run in baseline_runs.items()}
-        outcomes = [run.result() for run in row_runs]
+        outcomes = [row_runs[row["name"]].result() for row in rows]
     baseline = {test: baseline_outcomes[test][0] in ("passed", "proved") for test in tests}
     for test in tests:
         status, detail = baseline_outcomes[test]
