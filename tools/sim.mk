@@ -3,6 +3,12 @@ POPPY_FLAGS ?=
 VERILATOR ?= verilator
 TIMESCALE := 1ns/1ps
 
+# STOP_AT_ERROR=1 ends a Poppy run at its first error, so that a mutant run
+# stops at the assertion that kills it. Verilator stops there by default.
+ifdef STOP_AT_ERROR
+POPPY_FLAGS += --stop-after-errors 1
+endif
+
 COCOTB_SHARE  = $(shell cocotb-config --share)
 COCOTB_LIBDIR = $(shell cocotb-config --lib-dir)
 
