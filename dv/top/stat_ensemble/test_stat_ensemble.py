@@ -19,9 +19,7 @@ TIME_TOLERANCE_NS = 1e-3
 CYCLES_PER_EPOCH = 3200
 INTERVAL_US = 10
 ACQUISITION = 1
-# make test runs the ensemble-time case over 200 epochs, and the long
-# variant over 2,000.
-TIME_EPOCHS = int(os.environ.get("STAT_ENSEMBLE_EPOCHS", "200"))
+TIME_EPOCHS = int(os.environ.get("STAT_ENSEMBLE_EPOCHS", "2000"))
 
 # ENSEMBLE REGISTERS
 CAP = 0x000
