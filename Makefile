@@ -10,12 +10,13 @@ TOP_SUITES  := $(sort $(patsubst dv/top/%/suite.mk,%,$(wildcard dv/top/*/suite.m
 ALL_SUITES  := $(addprefix unit-,$(UNIT_SUITES)) $(addprefix top-,$(TOP_SUITES))
 
 # The suites with the longest runs start first, so that make -j does not
-# end on one of them while the other cores wait. The unit suites that run
-# in one piece (gref, tod, srv) have runs of several minutes.
-FIRST_SUITES := top-ens_reset top-interval top-stat_servo top-loop top-stat_allan top-ref \
-    unit-gref unit-tod unit-srv top-stat_ensemble unit-ens unit-lbk unit-avar top-time \
-    top-axil top-wrap top-phase top-reset_cycle top-lbk top-cal top-stamp unit-alu unit-dnl \
-    unit-pm unit-tsc
+# end on one of them while the other cores wait. The ensemble-time case of
+# top-stat_ensemble and the unit suites that run in one piece (tod, gref)
+# have the longest single runs.
+FIRST_SUITES := top-stat_ensemble unit-tod top-ens_reset top-interval top-stat_allan unit-lbk \
+    unit-gref top-ref top-stat_servo top-loop unit-ens unit-alu top-axil top-wrap \
+    top-reset_cycle unit-srv top-time top-cal top-stamp unit-avar unit-pm unit-dnl unit-tsc \
+    top-phase top-lbk
 SUITES := $(foreach suite,$(FIRST_SUITES),$(filter $(suite),$(ALL_SUITES))) \
     $(filter-out $(FIRST_SUITES),$(filter top-%,$(ALL_SUITES))) \
     $(filter-out $(FIRST_SUITES) top-%,$(ALL_SUITES))
