@@ -1,34 +1,16 @@
 import os
-import re
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv" / "mutants"))
+
+from run import copy_tree, read_rows  # noqa: E402
+
 TABLE = Path(__file__).with_name("planted.rst")
 WORK = Path("build/planted")
 FIELDS = ["file", "old", "new", "task"]
-
-
-def read_rows():
-    rows = []
-    lines = TABLE.read_text().splitlines()
-    for index, line in enumerate(lines):
-        match = re.match(r"^   \* - (P\d+)$", line)
-        if match:
-            values = [re.sub(r"^     - (``)?|(``)?$", "", lines[index + 1 + k])
-                      for k in range(len(FIELDS))]
-            rows.append(dict(zip(FIELDS, values), name=match.group(1)))
-    return rows
-
-
-def copy_tree(destination):
-    subprocess.run(["rm", "-rf", str(destination)], check=True)
-    destination.mkdir(parents=True)
-    files = subprocess.run(["git", "ls-files", "-z"], capture_output=True, check=True).stdout
-    packed = subprocess.run(["tar", "--null", "-T", "-", "-cf", "-"], input=files,
-                            capture_output=True, check=True).stdout
-    subprocess.run(["tar", "-xf", "-", "-C", str(destination)], input=packed, check=True)
 
 
 def label_of(task):
@@ -83,7 +65,7 @@ def run_row(row):
 
 
 def main():
-    rows = read_rows()
+    rows = read_rows(TABLE, FIELDS, "P")
     if not rows:
         print(f"no rows in {TABLE}")
         return 1

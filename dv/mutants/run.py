@@ -18,15 +18,16 @@ MODE = "sim"  # the simulator of record
 ENDED_EARLY = "the simulation ended prematurely"  # cocotb, when a run stops inside a test
 
 
-def read_rows():
+def read_rows(table=TABLE, fields=FIELDS, prefix="M"):
+    # One row per list-table entry whose first cell is PREFIX and a number.
     rows = []
-    lines = TABLE.read_text().splitlines()
+    lines = table.read_text().splitlines()
     for index, line in enumerate(lines):
-        match = re.match(r"^   \* - (M\d+)$", line)
+        match = re.match(rf"^   \* - ({prefix}\d+)$", line)
         if match:
             values = [re.sub(r"^     - (``)?|(``)?$", "", lines[index + 1 + k])
-                      for k in range(len(FIELDS))]
-            rows.append(dict(zip(FIELDS, values), name=match.group(1)))
+                      for k in range(len(fields))]
+            rows.append(dict(zip(fields, values), name=match.group(1)))
     return rows
 
 
