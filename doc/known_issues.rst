@@ -111,19 +111,6 @@ Verification gaps
 These checks were run only in part, or under conditions other than those of
 the product. Each entry says what is left open.
 
-- ``.ci/run`` takes longer than the 30 minutes aimed for on an 8-core
-  machine. The run before this release took 4,323 s there, with about
-  26,000 s of test and coverage runs. This release runs the long
-  statistical cases in a short form in CI and in full in long variants
-  (README, "CI"), runs the servo statistics cases in one simulation, and
-  runs the top-level suites on the large build only under coverage. By
-  the per-run times of that run this leaves about 17,000 s of test and
-  coverage runs, or about 38 minutes for them and about 53 minutes for the
-  whole run with formal and mutants. The run on the release tree was made
-  beside layout runs, so its time is not that of an idle machine. The top
-  level simulates about 1,000 cycles a second, and a shorter run needs
-  faster testbenches (fewer Python callbacks a cycle) rather than fewer
-  checks.
 - Mutant M031 (reset value of ``e1_branch_reg`` in ``skd_alu``) is proved
   equivalent to the unmutated sequencer only to depth 12
   (``dv/mutants/equiv/M031.sby``), from a common all-zero start state,
