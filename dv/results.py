@@ -38,10 +38,7 @@ def listed_entries(listed, runs, test):
     # The bullets that name the run (and the test, if given), with the
     # fragments of their sentences of the form: It fails with ``FRAGMENT``.
     entries = []
-    for bullet in re.split(r"\n(?=- |\S)", listed):
-        if not bullet.startswith("- "):
-            continue
-        text = " ".join(bullet.split())
+    for text in read_entries(listed):
         if any(is_listed(name, text) for name in runs) and (not test or is_listed(test, text)):
             entries.append(re.findall(r"It fails with ``(.+?)``", text))
     return entries
