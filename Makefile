@@ -50,8 +50,8 @@ LIBRARY_PARAMS_skd_ram_1r1w      := DEPTH=300 WIDTH=100 ADDR_W=9
 LIBRARY_PARAMS_skd_event_counter := WIDTH=32 STEP_W=6
 
 help:
-	@echo "targets: test coverage record lint elab formal formal-planted mutants unit-NAME top-NAME \
-	    long-NAME"
+	@echo "targets: test coverage record lint elab formal formal-planted mutants"
+	@echo "         unit-NAME top-NAME long-NAME"
 	@echo "suites: $(SUITES)"
 
 # SUITES
