@@ -178,6 +178,12 @@ def read_entries(text):
     return [" ".join(entry.split()) for entry in entries]
 
 
+def task_label(task):
+    # UNIT.FILE.TASK as the summary and the known issues name it
+    unit, name, case = task.split(".", 2)
+    return f"{unit}/{name}" + ("" if case == "default" else f" {case}")
+
+
 def timeout_listed(label, entries):
     return any(f"``{label}``" in entry and re.search(r"\bTIMEOUT\b", entry) for entry in entries)
 
@@ -187,8 +193,7 @@ def formal(args):
     entries = read_entries(read_listed(args.known_list))
     passed = failed = known_failed = 0
     for task in args.tasks:
-        unit, name, case = task.split(".", 2)
-        label = f"{unit}/{name}" + ("" if case == "default" else f" {case}")
+        label = task_label(task)
         result = root / f"{task}.result"
         fields = result.read_text().split() if result.exists() else []
         status = fields[0] if fields else "ERROR"

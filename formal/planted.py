@@ -4,18 +4,15 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv"))
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "dv" / "mutants"))
 
+from results import task_label  # noqa: E402
 from run import copy_tree, read_rows  # noqa: E402
 
 TABLE = Path(__file__).with_name("planted.rst")
 WORK = Path("build/planted")
 FIELDS = ["file", "old", "new", "task"]
-
-
-def label_of(task):
-    unit, name, case = task.split(".", 2)
-    return f"{unit}/{name}" + ("" if case == "default" else f" {case}")
 
 
 def plant(tree, row):
@@ -36,7 +33,7 @@ def plant(tree, row):
 
 def run_row(row):
     tree = WORK / row["name"]
-    label = label_of(row["task"])
+    label = task_label(row["task"])
     copy_tree(tree)
     problem = plant(tree, row)
     if problem:
