@@ -49,10 +49,23 @@ m_axis_tvalid      out    1                   AXI4-Stream valid
 m_axis_tready      in     1                   AXI4-Stream ready
 m_axis_tlast       out    1                   always high, one record per transfer
 irq                out    1                   level interrupt
+fib_mark_pulse     out    N_FIB               link mark per fiber port
+fib_mark_fine      out    8 x N_FIB           fine-delay code per link mark
+m_fib_tx_valid     out    N_FIB               transmit byte valid per port
+m_fib_tx_ready     in     N_FIB               transmit byte ready per port
+m_fib_tx_data      out    8 x N_FIB           transmit byte, port p at [8p+7:8p]
+m_fib_tx_last      out    N_FIB               last byte of a frame
+s_fib_rx_valid     in     N_FIB               receive byte valid per port
+s_fib_rx_data      in     8 x N_FIB           receive byte, port p at [8p+7:8p]
+s_fib_rx_first     in     N_FIB               first byte of a frame
+s_fib_rx_last      in     N_FIB               last byte of a frame
+s_fib_rx_error     in     N_FIB               PHY error on this byte
 ================== ====== =================== ==========================================
 
-N_CH = N_IN + 2. Channel N_IN is the GNSS receiver's pulse and channel N_IN+1
-is oscillator B.
+N_CH = N_IN + 2 + N_FIB. Channel N_IN is the GNSS receiver's pulse, channel
+N_IN+1 is oscillator B and channel N_IN+2+p is the receive timing mark of
+fiber port p. The large build has N_FIB = 4 (22 channels) and the small build
+N_FIB = 2 (8 channels).
 
 Interpolators and timing reference
 ----------------------------------
@@ -119,6 +132,7 @@ base        unit       content
 0x2000      avar       Allan results
 0x2400      ens        ensemble configuration and state
 0x2800      srv        servo configuration, DAC and holdover
+0x2C00      twt        fiber ports, 0x100 per port
 =========== ========== =========================================
 
 Change of the reference interval
@@ -144,6 +158,99 @@ announces the change, and the block then behaves as follows:
   aging fit restarts at the changing tick (servo notes, "Change of the
   interval").
 
+Fiber ports
+-----------
+
+Each fiber port runs a two-way time exchange with one end station in every
+epoch (time-transfer notes). This section gives what the board and the
+station see, so that a station can be built from it.
+
+Link marks and byte streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fib_mark_pulse[p]`` and ``fib_mark_fine[p]`` behave like a pulse output
+(see "Interpolators and timing reference"). The mark of port p leaves once
+per epoch, at the grid time plus PHASE_p nanoseconds. The station's timing
+mark comes back through the port's own front end and interpolator, on
+channel N_IN+2+p.
+
+The transmit stream carries one byte per cycle in which ``m_fib_tx_valid``
+and ``m_fib_tx_ready`` are both high. ``m_fib_tx_last`` marks the last byte
+of a frame. Once valid is high, the byte and last hold until the transfer.
+The receive stream has no back-pressure. ``s_fib_rx_first`` and
+``s_fib_rx_last`` go with the first and last byte of a frame, and
+``s_fib_rx_error`` with any byte that the PHY received in error. Bytes of one
+frame may have gaps between them. The time of day of the cycle that carries
+a first byte is the frame's start time T_sof.
+
+Frames
+~~~~~~
+
+Multi-byte fields are sent most significant byte first, except the CRC. A
+time field is 12 bytes: seconds (6 bytes), nanoseconds (4 bytes, below
+10^9) and the fraction of a nanosecond in 2^-16 ns (2 bytes). A signed field
+is two's complement. The CRC is the CRC-32 of IEEE 802.3 (reflected
+polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over every
+byte before it, sent least significant byte first.
+
+Master frame, from the block to the station, 40 bytes:
+
+====== ====== ==============================================================
+bytes  field  content
+====== ====== ==============================================================
+0      type   0x4D
+1      status [0] GNSS tracking, [1] GNSS holdover, [2] calibrated,
+              [3] link up, others zero
+2-3    tag    tag n of this exchange
+4-15   t1     our time of the mark, corrected for our transmit delay
+16     gen    our generation at the mark
+17-18  rtag   tag of the last result
+19     rflags flags of the last result ([0] valid, [1] saturated,
+              [2] calibrated)
+20-27  theta  station offset from our time, signed, fine units
+28-35  delay  one-way delay from us to the station, signed, fine units
+36-39  crc    CRC-32
+====== ====== ==============================================================
+
+Reply frame, from the station to the block, 45 bytes:
+
+====== ======= =============================================================
+bytes  field   content
+====== ======= =============================================================
+0      type    0x52
+1      status  [0] GNSS usable (tracking, not in acquisition or holdover),
+               [1] stepped: the station's time moved between t2 and t3
+2-3    tag     tag n of the master frame answered
+4-15   t2      station time of our mark, corrected for its receive delay
+16-27  t3      station time of its mark, corrected for its transmit delay
+28     gen     station generation for t2 and t3
+29-30  rtag    epoch tag of the reading
+31     rflags  [0] reading valid
+32     rgen    station generation of the reading
+33-40  gs      reading: station time minus GNSS at the pulse of that epoch,
+               signed, fine units
+41-44  crc     CRC-32
+====== ======= =============================================================
+
+Station rules
+~~~~~~~~~~~~~
+
+- The station keeps an epoch count of its own with our grid, so that the
+  epoch tag of its reading is the tag we give the same epoch.
+- It answers each master frame at most once, with the tag of that frame.
+  It sends its mark after it has received our mark, and starts the reply so
+  that its first byte reaches our port no earlier than WIN_AFTER_p before
+  its mark is timed on our side and no later than WIN_BEFORE_p after it.
+  Both windows are set by the host (0 to 65,535 ns). A reply whose first
+  byte reaches us 0 to 1 us after the mark meets the reset values.
+- Its generation counts every step and slew of its time. A step or slew
+  between t2 and t3 sets the stepped flag. Its reading carries the
+  generation in force at that reading's pulse.
+- It sends its latest reading in every reply, with the valid flag clear
+  when it has none.
+- Its round trip plus its turnaround stays below 15 reference intervals, so
+  that the reply finds its tag in our table.
+
 Unit behaviour
 --------------
 
@@ -160,6 +267,7 @@ The sections below specify each unit as the host and a testbench see it.
 .. include:: units/avar.rst
 .. include:: units/ens.rst
 .. include:: units/srv.rst
+.. include:: units/twt.rst
 
 Registers
 ---------
@@ -175,3 +283,4 @@ Registers
 .. include:: regs/avar.rst
 .. include:: regs/ens.rst
 .. include:: regs/srv.rst
+.. include:: regs/twt.rst

@@ -29,9 +29,25 @@
 `define SKD_HIST_DEPTH     128       // ToD history entries
 `define SKD_HIST_ADDR_W    7
 
-// CHANNEL NUMBERING (user 0 to N_IN-1, then GNSS, then oscillator B)
-`define SKD_CH_GNSS(n_in)  ((n_in))
-`define SKD_CH_B(n_in)     ((n_in) + 1)
+// CHANNEL NUMBERING (user 0 to N_IN-1, then GNSS, oscillator B, fiber marks)
+`define SKD_CH_GNSS(n_in)     ((n_in))
+`define SKD_CH_B(n_in)        ((n_in) + 1)
+`define SKD_CH_FIB(n_in, p)   ((n_in) + 2 + (p))
+
+// FIBER PORTS
+`define SKD_FIB_W          2         // port number
+`define SKD_TAG_W          16        // exchange and epoch tag
+`define SKD_GEN_W          8         // time generation (steps and slews)
+`define SKD_STEP_GEN_W     2         // step generation of the reorder keys
+`define SKD_BOUND_W        34        // delivery bound {step generation, key}
+`define SKD_DIFF_W         64        // signed time differences, fine units
+`define SKD_PHASE_W        30        // link mark phase, ns
+`define SKD_BYTE_W         8
+`define SKD_TWT_MASTER_TYPE  8'h4D
+`define SKD_TWT_REPLY_TYPE   8'h52
+`define SKD_TWT_MASTER_LEN   40
+`define SKD_TWT_REPLY_LEN    45
+`define SKD_TWT_PORT_STRIDE  10'h100
 
 // STREAM RECORD FIELDS (128 bits)
 `define SKD_REC_W          128
@@ -65,6 +81,7 @@
 `define SKD_WIN_AVAR       6'd8      // 0x2000
 `define SKD_WIN_ENS        6'd9      // 0x2400
 `define SKD_WIN_SRV        6'd10     // 0x2800
+`define SKD_WIN_TWT        6'd11     // 0x2C00
 `define SKD_NUM_UNIT_WIN   10        // windows 1 to 10 are forwarded to units
 `define SKD_REG_ACK_MAX    16        // cycles from request to acknowledge
 

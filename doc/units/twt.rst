@@ -1,0 +1,271 @@
+Two-way fiber time transfer (skd_twt)
+=====================================
+
+Each fiber port runs one two-way exchange with its end station per epoch.
+The exchange measures the station's offset theta from our time of day and
+the one-way delay, and the port sends the result back in its next frame so
+that the station can steer. The one quantity that a two-way exchange cannot
+see, the asymmetry of the fiber, is calibrated against GNSS common view, and
+the calibrated value then carries the station through a GNSS outage. The
+station's side of the protocol (frames, byte order, CRC and timing rules) is
+given in the interface notes, "Fiber ports".
+
+We write p for a port (0 to N_FIB - 1), I for the reference interval and
+P_f = 136533 for the coarse period in fine units (2^-16 ns). A time is the
+fine count of ``{sec, ns, frac}``, (sec x 10^9 + ns) x 2^16 + frac. Every
+difference, sum and product below is exact on integers, and each rounding is
+stated where it happens.
+
+One exchange
+------------
+
+Exchange n of port p belongs to epoch tick n and carries the tag n, the low
+16 bits of the epoch number of that tick's grid time.
+
+1. Mark. ``skd_tod`` issues port p's link mark at grid time + PHASE_p
+   nanoseconds, through the fine delay code like a pulse output. It hands the
+   port the tag, our generation and the realized time M of the mark, the time
+   of day of the cycle in which the mark is high plus code x P / 256, exact in
+   the internal units of the time of day and then rounded down to a fine unit.
+   The port forms t1 = M + TX_DELAY_p and writes entry n mod 16 of its
+   outstanding table with the tag, t1, the generation and the slewing flag,
+   valid and not answered. A mark that a step jumps is not issued, so that
+   exchange does not exist.
+2. Master frame. The framer sends the master frame of exchange n from the
+   cycle after the mark: tag n, t1, our generation, our status and the last
+   result. If the frame of exchange n has not sent its last byte when the
+   next mark of the port is issued, exchange n is skipped: its entry is made
+   invalid and TX_SKIP counts it. The new frame follows the old one.
+3. Station. The station receives our mark at t2, sends its own mark at t3
+   and then its reply frame with the echoed tag, t2, t3 and its latest GNSS
+   reading.
+4. Receive mark. The station's mark is captured on channel N_IN + 2 + p and
+   passes the whole timestamp path, so it gets its code-density table and
+   its loopback-calibrated latency like a user channel. The routing stage
+   hands its record to the port. Its corrected time is t4.
+5. Pairing. The first byte of the reply arrives in a cycle whose time of day
+   is T_sof. Once the frame has ended and passed the frame checks, it waits
+   in the port's reply queue (2 entries) for its pairing decision. The
+   decision is taken once the delivery bound D of ``skd_tsc`` has passed
+   T_sof + WIN_AFTER_p, so that every receive mark that can pair with the
+   frame has been delivered. D is compared in the sort key of ``skd_tsc``
+   (nanoseconds modulo 2^16 and the fraction, tsc notes): D has passed a time
+   T when its step generation is later than that of T, or when the two are
+   equal and key(D) - key(T), read as a signed 32-bit number, is above zero.
+   The frame pairs with the one receive mark whose
+   time lies in [T_sof - WIN_BEFORE_p, T_sof + WIN_AFTER_p] and whose step
+   generation equals that of T_sof. The frame's tag
+   selects t1 from the outstanding table.
+
+From the four times the engine forms
+
+- fwd = t2 - t1, rev = t4 - t3,
+- RTT = fwd + rev and DIFF = fwd - rev,
+- PROD = R_p x RTT, rounded to a fine unit as below,
+- A = A0_p + PROD, the asymmetry d_ms - d_sm,
+- theta = (DIFF - A) / 2 and d_ms = (RTT + A) / 2, each rounded toward
+  minus infinity (an arithmetic right shift).
+
+Numbers
+-------
+
+============ ================================= ================================
+quantity     format                            range and rounding
+============ ================================= ================================
+t1 to t4     94-bit time, fine units           seconds modulo 2^48
+fwd, rev     signed 64-bit, fine units         saturated to +/-D_MAX
+RTT, DIFF    signed 64-bit, fine units         saturated to +/-D_MAX
+R_p          signed 32-bit, 2^-40 per LSB      host value
+PROD         signed 64-bit, fine units         floor((R x RTT + 2^39) / 2^40)
+A0_p         signed 64-bit, fine units         host value or calibration
+A            signed 64-bit, fine units         saturated to +/-D_MAX
+theta, d_ms  signed 64-bit, fine units         floor of the half
+TX_DELAY_p   signed 32-bit, fine units         host value
+GNSS_BIAS_p  signed 32-bit, fine units         host value
+============ ================================= ================================
+
+D_MAX = 2^31 x 10^9 fine units, which is 2^15 s. A time difference is formed
+exactly across seconds: (sec_a - sec_b) x 10^9 x 2^16 + (ns_a - ns_b) x 2^16
++ (frac_a - frac_b), where sec_a - sec_b is read as a signed 48-bit number.
+When a difference, a sum or A lies outside [-D_MAX, D_MAX] it is replaced by
+the nearer limit and the result carries the SAT flag. PROD is formed only
+when abs(RTT) < 2^47. Otherwise PROD is 0 and SAT is set.
+
+Outstanding table and reply checks
+----------------------------------
+
+Each port keeps 16 entries indexed by tag mod 16. A mark overwrites its
+entry. A reply is used only when it passes every check, in the order of the
+table below. The first check that fails drops the reply and counts it once.
+
+===== ================================================ ========================
+order case                                             counter
+===== ================================================ ========================
+1     PHY error on any byte of the frame               RX_PHY
+1     a first byte inside a frame (the old frame ends) RX_RESTART
+1     frame length other than the reply's 45 bytes     RX_LENGTH
+1     type byte other than the reply type              RX_TYPE
+1     CRC mismatch                                     RX_CRC
+2     the reply queue holds 2 frames already           QUEUE_FULL
+3     entry invalid, or its tag differs (stale)        STALE
+4     the entry was answered before (duplicate)        DUPLICATE
+5     no receive mark in the window                    NO_MARK
+5     more than one receive mark in the window         MULTI_MARK
+6     our generation at the decision differs from the  STEPPED
+      entry's, the entry or the decision saw our time
+      slewing, or the station's stepped flag is set
+===== ================================================ ========================
+
+The frame checks of order 1 are made when the frame ends, in the order
+listed, and a frame with several faults counts under the first. A frame
+that passes them is counted in RX_FRAMES. A reply that passes check 3 marks
+its entry answered, whatever the later checks decide. A reply dropped at
+check 3 or 4 takes no receive mark and leaves the queue as it is. At a
+decision, every receive mark older than the window start is dropped and
+counted in MARK_UNPAIRED, and the marks in the window are removed: the one
+that pairs, or all of them when there are several. At each epoch tick, a
+receive mark that was already waiting at the previous tick is dropped and
+counted in MARK_UNPAIRED. The receive-mark queue holds 4 marks, and a mark
+that finds it full is dropped and counted in MARK_UNPAIRED. So a mark pairs
+with at most one frame.
+
+A reply that passes all six checks is an exchange. The engine forms its
+result, and the link rules below decide its use.
+
+Link
+----
+
+The link of a port is down after reset, after a disable and after
+LINK_TIMEOUT_p ticks in a row without an accepted exchange.
+
+- While the link is down, an exchange is accepted. It brings the link up
+  when the exchange before it was also accepted, its tag is one less
+  (modulo 2^16), and the two RTTs differ by at most RTT_GATE_p.
+- While the link is up, an exchange whose RTT differs from the RTT of the
+  last accepted exchange by more than RTT_GATE_p is an outlier: it is
+  counted in OUTLIER, its result is not published and it forms no sample.
+  Any other exchange is accepted.
+
+Every change of the link raises an interrupt (LINK_UP, LINK_DOWN). The
+result of each accepted exchange is published as the port's last result,
+with VALID set only when the link was up before the exchange or came up
+with it. A result published while the link is down forms no calibration
+sample. ACCEPTED counts accepted exchanges.
+
+Last result and the master frame
+--------------------------------
+
+The last result is one set (tag, flags, theta, d_ms, RTT, A) written in
+one cycle. Its flags are:
+
+=== ========== ====================================================
+bit name       meaning
+=== ========== ====================================================
+0   VALID      the link was up for this exchange
+1   SAT        a difference, RTT, A or PROD was saturated or not formed
+2   CAL        the port was calibrated when the result was formed
+=== ========== ====================================================
+
+The master frame of every exchange carries the last result published
+before its mark, so the result of exchange n is in the frame of exchange
+n + 1 when the engine finishes it within 200 cycles of its decision and the
+decision comes before the next mark. Before the first result the frame
+carries tag 0, flags 0 and zero values.
+
+Asymmetry calibration
+---------------------
+
+For each of the last 16 epochs, by tag mod 16, the port keeps three parts:
+
+- our reading g_m(e), our time minus GNSS at the GNSS pulse of epoch e,
+  from ``skd_pm``, with its generation and a usable flag (GNSS tracking and
+  no change of generation between the tick of e and the reading);
+- the station's reading g_s(e) from a reply, with its generation and the
+  station's usable flag;
+- exchange e, when it was accepted with the link up: X(e) = DIFF - PROD,
+  our generation at its mark, and the station's generation for t2 and t3.
+
+A part for a tag that differs from the one held in its slot clears the other
+parts of the slot first. When the last of the three parts of epoch e
+arrives, whichever it is, and CAL_p is set, the port forms one sample if
+both readings are usable, our reading's generation equals our exchange
+generation, and the station's reading generation equals its exchange
+generation:
+
+  sample = X(e) - 2 x (g_s(e) - g_m(e) - GNSS_BIAS_p)
+
+A sample whose absolute value is 2^47 or more is rejected and counted in
+CAL_REJECT. SAMPLES counts every sample formed.
+
+Calibration runs in two phases. CAL_p set, or a restart, begins the sum
+phase with K_p taken from CONTROL: the port sums exactly 2^K_p samples and
+then loads A0_p with the sum shifted right by K_p (floor), sets CALIBRATED
+and raises CAL_DONE. Each later sample s is first gated: when
+abs(s - A0_p) > CAL_GATE_p it is rejected and counted in CAL_REJECT.
+Otherwise A0_p becomes A0_p + floor((s - A0_p) / 2^K_p). Sixteen gate
+rejections in a row restart the calibration and raise CAL_RESTART; A0_p
+keeps its value until the next sum phase loads it, and CALIBRATED stays set.
+Clearing CAL_p stops sampling and freezes A0_p. A host write of A0_p takes
+effect at the next tick, as the other shadowed settings do.
+
+Settings
+--------
+
+TX_DELAY_p, R_p, GNSS_BIAS_p, PHASE_p and a written A0_p are shadowed and
+take effect at the next epoch tick. t1 uses the TX_DELAY_p in force when its
+mark is issued. An exchange uses the R_p and A0_p in force at its pairing
+decision, and a sample the GNSS_BIAS_p in force when its last part arrives.
+WIN_BEFORE_p, WIN_AFTER_p, RTT_GATE_p, CAL_GATE_p and LINK_TIMEOUT_p take
+effect at once.
+
+Disabling a port stops its marks from the next tick, lets a frame in
+progress finish, invalidates its outstanding table, empties its queues and
+calibration slots, and takes the link down. A disabled port ignores
+received bytes and receive marks without counting them. Reset clears every
+port, and no byte, frame or mark leaves while ``rst`` is high.
+
+Engine
+------
+
+One engine serves all ports. Exchanges go ahead of calibration samples, and
+the result of every exchange is published within 200 cycles of its pairing
+decision, also when every port decides in the same cycle. The engine is
+pipelined with one 32-bit add or one 16 x 16 multiply per stage.
+
+Ports
+-----
+
+``skd_twt`` connects to the other units as follows. Vectors carry port p
+at slice p.
+
+======================= === ============ =================================================
+signal                  dir width        meaning
+======================= === ============ =================================================
+mark_valid              in  N_FIB        port p's link mark was issued in this cycle
+mark_tag                in  16 x N_FIB   its tag
+mark_generation         in  8 x N_FIB    our generation at the mark
+mark_slewing            in  N_FIB        our time was slewing at the mark
+mark_time               in  94 x N_FIB   realized time M of the mark
+link_enable             out N_FIB        port p issues marks (``skd_tod``, at the tick)
+link_phase              out 30 x N_FIB   PHASE_p in ns, in force from the next tick
+tod_time                in  94           time of day
+tod_generation          in  8            our generation now
+tod_slewing             in  1            our time is slewing now
+epoch_tick              in  1            epoch tick
+s_fib_valid             in  1            a fiber-channel record at the routing output
+s_fib_port              in  2            its port
+s_fib_time              in  94           its corrected time t4
+s_fib_generation        in  2            its step generation
+delivery_bound          in  34           {step generation, key}: every record below it
+                                         has been delivered
+step_generation         in  2            step generation of ``tod_time``
+s_reading_valid         in  1            our reading of one epoch
+s_reading_tag           in  16           its epoch tag
+s_reading_value         in  64           g_m, signed fine units
+s_reading_generation    in  8            its generation
+s_reading_usable        in  1            GNSS tracking and no generation change
+======================= === ============ =================================================
+
+The fiber byte streams and the link marks are top-level ports, listed in
+the interface notes. The host window is 0x2C00, and all of the unit's
+interrupts reach the host through ``csr`` interrupt bit 16 (fiber).
