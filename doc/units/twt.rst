@@ -264,8 +264,14 @@ s_reading_tag           in  16           its epoch tag
 s_reading_value         in  64           g_m, signed fine units
 s_reading_generation    in  8            its generation
 s_reading_usable        in  1            GNSS tracking and no generation change
+
+gnss_mode               in  2            our GNSS reference: 0 tracking, 1 acquisition,
+                                         2 holdover
+fiber_event             out 1            one of the unit's interrupt status bits was set
 ======================= === ============ =================================================
 
-The fiber byte streams and the link marks are top-level ports, listed in
-the interface notes. The host window is 0x2C00, and all of the unit's
-interrupts reach the host through ``csr`` interrupt bit 16 (fiber).
+The unit's parameter is N_FIB. Its byte streams have the names and widths of
+the top-level ports (``m_fib_tx_*``, ``s_fib_rx_*``), and its register window
+has the ports ``s_reg_*`` of every unit. The host window is 0x2C00, and the
+unit's interrupts reach the host through ``csr`` interrupt bit 16 (fiber),
+which ``fiber_event`` sets.
