@@ -264,7 +264,6 @@ s_reading_tag           in  16           its epoch tag
 s_reading_value         in  64           g_m, signed fine units
 s_reading_generation    in  8            its generation
 s_reading_usable        in  1            GNSS tracking and no generation change
-
 gnss_mode               in  2            our GNSS reference: 0 tracking, 1 acquisition,
                                          2 holdover
 fiber_event             out 1            one of the unit's interrupt status bits was set
