@@ -274,3 +274,69 @@ the top-level ports (``m_fib_tx_*``, ``s_fib_rx_*``), and its register window
 has the ports ``s_reg_*`` of every unit. The host window is 0x2C00, and the
 unit's interrupts reach the host through ``csr`` interrupt bit 16 (fiber),
 which ``fiber_event`` sets.
+
+Structure
+---------
+
+The unit holds one ``skd_twt_port`` per port, the protocol front end, and
+one shared back end (engine, calibration, link and registers) in
+``skd_twt``. The front end has the ports below, one port's slice of each
+vector. The back end always accepts a decision, and a port makes at most
+one decision per cycle.
+
+=============================== === ===== ===============================================
+signal                          dir width meaning
+=============================== === ===== ===============================================
+clk, rst                        in  1     clock and reset
+enable                          in  1     port enabled
+win_before, win_after           in  16    pairing window in ns
+tx_delay                        in  32    TX_DELAY in force, signed fine units
+mark_valid                      in  1     a link mark was issued
+mark_tag                        in  16    its tag
+mark_generation                 in  8     our generation at the mark
+mark_slewing                    in  1     our time was slewing at the mark
+mark_time                       in  94    realized time M of the mark
+tod_time                        in  94    time of day
+tod_generation                  in  8     our generation now
+tod_slewing                     in  1     our time is slewing now
+epoch_tick                      in  1     epoch tick
+step_generation                 in  2     step generation of ``tod_time``
+delivery_bound                  in  34    delivery bound of ``skd_tsc``
+s_mark_valid                    in  1     a receive mark of this port
+s_mark_time                     in  94    its corrected time t4
+s_mark_generation               in  2     its step generation
+m_tx_valid, m_tx_data,          out       transmit byte stream
+m_tx_last
+m_tx_ready                      in  1     transmit ready
+s_rx_valid, s_rx_data,          in        receive byte stream
+s_rx_first, s_rx_last,
+s_rx_error
+status                          in  8     byte 1 of the master frame
+result_tag                      in  16    last result, sampled at each mark
+result_flags                    in  8
+result_theta                    in  64
+result_d_ms                     in  64
+m_decision_valid                out 1     a reply reached its decision (checks 1, 2)
+m_decision_exchange             out 1     it also passed checks 3 to 6
+m_decision_tag                  out 16    its tag
+m_decision_t1 to m_decision_t4  out 94    the four times
+m_decision_generation           out 8     our generation at the mark
+m_decision_station_generation   out 8     station generation for t2 and t3
+m_decision_station_status       out 8     station status byte
+m_decision_reading_tag          out 16    station reading: epoch tag
+m_decision_reading_flags        out 8     flags
+m_decision_reading_generation   out 8     generation
+m_decision_reading_value        out 64    g_s
+event_tx_frame to event_stepped out 1     one pulse per counted event (TX_FRAMES,
+                                          TX_SKIP, RX_FRAMES, RX_CRC, RX_LENGTH,
+                                          RX_TYPE, RX_PHY, RX_RESTART, QUEUE_FULL,
+                                          STALE, DUPLICATE, NO_MARK, MULTI_MARK,
+                                          STEPPED), named event_tx_frame,
+                                          event_tx_skip, event_rx_frame, event_rx_crc,
+                                          event_rx_length, event_rx_type, event_rx_phy,
+                                          event_rx_restart, event_queue_full,
+                                          event_stale, event_duplicate, event_no_mark,
+                                          event_multi_mark, event_stepped
+event_mark_unpaired             out 3     receive marks dropped unpaired in this cycle
+last_mark_tag                   out 16    tag of the last mark
+=============================== === ===== ===============================================
