@@ -14,6 +14,7 @@
 #define SKD_AVAR_BASE                0x2000u
 #define SKD_ENS_BASE                 0x2400u
 #define SKD_SRV_BASE                 0x2800u
+#define SKD_TWT_BASE                 0x2C00u
 
 /* HOST INTERFACE */
 #define SKD_CSR_ID                   (SKD_CSR_BASE + 0x000u)
@@ -29,9 +30,13 @@
 #define SKD_CSR_STREAM_SEQ           (SKD_CSR_BASE + 0x02Cu)
 
 #define SKD_ID_VALUE                 0x534B4430u
-#define SKD_VERSION_VALUE            0x00010000u  /* 1.0 */
+#define SKD_VERSION_VALUE            0x00010001u  /* 1.1 */
 #define SKD_VERSION_MAJOR(word)      (((word) >> 16) & 0xFFFFu)
 #define SKD_VERSION_MINOR(word)      ((word) & 0xFFFFu)
+#define SKD_BUILD_N_IN(word)         ((word) & 0xFFu)
+#define SKD_BUILD_N_OUT(word)        (((word) >> 8) & 0xFFu)
+#define SKD_BUILD_N_TAU(word)        (((word) >> 16) & 0xFFu)
+#define SKD_BUILD_N_FIB(word)        (((word) >> 24) & 0xFu)
 
 /* Interrupt status bits */
 #define SKD_IRQ_EPOCH                (1u << 0)
@@ -50,6 +55,7 @@
 #define SKD_IRQ_LBK_FAULT            (1u << 13)
 #define SKD_IRQ_MEMBER_DROP          (1u << 14)
 #define SKD_IRQ_CONFIG_ERROR         (1u << 15)
+#define SKD_IRQ_FIBER                (1u << 16)
 
 /* Stream record fields (128-bit word, bit positions) */
 #define SKD_REC_FRAC_LSB             0
@@ -263,5 +269,65 @@
 
 #define SKD_SRV_LOOP_TC_LOG2(m)      ((m) & 0xFu)
 #define SKD_SRV_LOOP_FIT_LOG2(f)     (((f) & 0xFu) << 8)
+
+/* FIBER PORTS (port p at 0x100 p) */
+#define SKD_TWT_PORT(p)              (SKD_TWT_BASE + 0x100u * (p))
+#define SKD_TWT_CONTROL(p)           (SKD_TWT_PORT(p) + 0x000u)
+#define SKD_TWT_STATUS(p)            (SKD_TWT_PORT(p) + 0x004u)
+#define SKD_TWT_IRQ_STATUS(p)        (SKD_TWT_PORT(p) + 0x008u)
+#define SKD_TWT_IRQ_ENABLE(p)        (SKD_TWT_PORT(p) + 0x00Cu)
+#define SKD_TWT_PHASE(p)             (SKD_TWT_PORT(p) + 0x010u)
+#define SKD_TWT_TX_DELAY(p)          (SKD_TWT_PORT(p) + 0x014u)
+#define SKD_TWT_R(p)                 (SKD_TWT_PORT(p) + 0x018u)
+#define SKD_TWT_GNSS_BIAS(p)         (SKD_TWT_PORT(p) + 0x01Cu)
+#define SKD_TWT_A0_LO(p)             (SKD_TWT_PORT(p) + 0x020u)
+#define SKD_TWT_A0_HI(p)             (SKD_TWT_PORT(p) + 0x024u)
+#define SKD_TWT_WIN_BEFORE(p)        (SKD_TWT_PORT(p) + 0x028u)
+#define SKD_TWT_WIN_AFTER(p)         (SKD_TWT_PORT(p) + 0x02Cu)
+#define SKD_TWT_RTT_GATE(p)          (SKD_TWT_PORT(p) + 0x030u)
+#define SKD_TWT_CAL_GATE(p)          (SKD_TWT_PORT(p) + 0x034u)
+#define SKD_TWT_LINK_TIMEOUT(p)      (SKD_TWT_PORT(p) + 0x038u)
+#define SKD_TWT_RESULT_TAG(p)        (SKD_TWT_PORT(p) + 0x040u)
+#define SKD_TWT_THETA_LO(p)          (SKD_TWT_PORT(p) + 0x044u)
+#define SKD_TWT_THETA_HI(p)          (SKD_TWT_PORT(p) + 0x048u)
+#define SKD_TWT_D_MS_LO(p)           (SKD_TWT_PORT(p) + 0x04Cu)
+#define SKD_TWT_D_MS_HI(p)           (SKD_TWT_PORT(p) + 0x050u)
+#define SKD_TWT_RTT_LO(p)            (SKD_TWT_PORT(p) + 0x054u)
+#define SKD_TWT_RTT_HI(p)            (SKD_TWT_PORT(p) + 0x058u)
+#define SKD_TWT_A_LO(p)              (SKD_TWT_PORT(p) + 0x05Cu)
+#define SKD_TWT_A_HI(p)              (SKD_TWT_PORT(p) + 0x060u)
+#define SKD_TWT_TX_FRAMES(p)         (SKD_TWT_PORT(p) + 0x080u)
+#define SKD_TWT_TX_SKIP(p)           (SKD_TWT_PORT(p) + 0x084u)
+#define SKD_TWT_RX_FRAMES(p)         (SKD_TWT_PORT(p) + 0x088u)
+#define SKD_TWT_RX_CRC(p)            (SKD_TWT_PORT(p) + 0x08Cu)
+#define SKD_TWT_RX_LENGTH(p)         (SKD_TWT_PORT(p) + 0x090u)
+#define SKD_TWT_RX_TYPE(p)           (SKD_TWT_PORT(p) + 0x094u)
+#define SKD_TWT_RX_PHY(p)            (SKD_TWT_PORT(p) + 0x098u)
+#define SKD_TWT_RX_RESTART(p)        (SKD_TWT_PORT(p) + 0x09Cu)
+#define SKD_TWT_QUEUE_FULL(p)        (SKD_TWT_PORT(p) + 0x0A0u)
+#define SKD_TWT_STALE(p)             (SKD_TWT_PORT(p) + 0x0A4u)
+#define SKD_TWT_DUPLICATE(p)         (SKD_TWT_PORT(p) + 0x0A8u)
+#define SKD_TWT_NO_MARK(p)           (SKD_TWT_PORT(p) + 0x0ACu)
+#define SKD_TWT_MULTI_MARK(p)        (SKD_TWT_PORT(p) + 0x0B0u)
+#define SKD_TWT_MARK_UNPAIR(p)       (SKD_TWT_PORT(p) + 0x0B4u)
+#define SKD_TWT_STEPPED(p)           (SKD_TWT_PORT(p) + 0x0B8u)
+#define SKD_TWT_OUTLIER(p)           (SKD_TWT_PORT(p) + 0x0BCu)
+#define SKD_TWT_ACCEPTED(p)          (SKD_TWT_PORT(p) + 0x0C0u)
+#define SKD_TWT_SAMPLES(p)           (SKD_TWT_PORT(p) + 0x0C4u)
+#define SKD_TWT_CAL_REJECT(p)        (SKD_TWT_PORT(p) + 0x0C8u)
+
+#define SKD_TWT_CONTROL_ENABLE       (1u << 0)
+#define SKD_TWT_CONTROL_CAL          (1u << 1)
+#define SKD_TWT_CONTROL_K(k)         (((k) & 0x1Fu) << 8)
+#define SKD_TWT_STATUS_LINK_UP       (1u << 0)
+#define SKD_TWT_STATUS_CALIBRATED    (1u << 1)
+#define SKD_TWT_STATUS_SUM_PHASE     (1u << 2)
+#define SKD_TWT_IRQ_LINK_UP          (1u << 0)
+#define SKD_TWT_IRQ_LINK_DOWN        (1u << 1)
+#define SKD_TWT_IRQ_CAL_DONE         (1u << 2)
+#define SKD_TWT_IRQ_CAL_RESTART      (1u << 3)
+#define SKD_TWT_RESULT_VALID         (1u << 16)
+#define SKD_TWT_RESULT_SAT           (1u << 17)
+#define SKD_TWT_RESULT_CAL           (1u << 18)
 
 #endif

@@ -5,8 +5,9 @@ Window 0x0000: host interface
 offset   name          access  reset        fields
 =======  ============  ======  ===========  ==============================================
 0x000    id            R       0x534B4430   block identifier
-0x004    version       R       0x00010000   [31:16] major (1), [15:0] minor (0)
-0x008    build         R       build        [7:0] N_IN, [15:8] N_OUT, [23:16] N_TAU
+0x004    version       R       0x00010001   [31:16] major (1), [15:0] minor (1)
+0x008    build         R       build        [7:0] N_IN, [15:8] N_OUT, [23:16] N_TAU,
+                                                [27:24] N_FIB
 0x00C    scratch       RW      0            free for software
 0x010    irq_status    RW1C    0            one bit per interrupt source
 0x014    irq_enable    RW      0            one bit per interrupt source
@@ -38,4 +39,5 @@ bit  name            event
 13   lbk_fault       a loopback sample collided, went missing or was skipped
 14   member_drop     an ensemble member was dropped
 15   config_error    a configuration was refused
+16   fiber           a fiber port set one of its interrupt status bits
 ===  ==============  ==========================================================

@@ -15,8 +15,8 @@ AXI4-Lite
 - Writes must set every ``wstrb`` bit. A write with any strobe clear returns
   SLVERR and changes nothing.
 - Address bits 15:10 select the window, and bits 1:0 are ignored, so every
-  access is to the aligned word. Window 0 is this unit, windows 1 to 10
-  are forwarded to the units in the order of the register map, and windows 11
+  access is to the aligned word. Window 0 is this unit, windows 1 to 11
+  are forwarded to the units in the order of the register map, and windows 12
   to 63 return SLVERR with read data zero.
 - A forwarded access that its unit does not acknowledge within 32 cycles
   returns SLVERR. Units acknowledge within 16 cycles.
@@ -34,7 +34,8 @@ Interrupts
 event, and writing 1 to a bit clears it. An event that arrives in the cycle in
 which the host clears its bit leaves the bit set. ``irq`` is registered and is
 high while any enabled status bit is set. The source bits are listed in the
-register section.
+register section. Bit 16 (fiber) gathers the fiber ports, whose own status
+bits are in the fiber unit's window.
 
 Timestamp stream
 ----------------

@@ -4,7 +4,8 @@
 module skd_csr #(
     parameter N_IN  = 16,
     parameter N_OUT = 8,
-    parameter N_TAU = 17
+    parameter N_TAU = 17,
+    parameter N_FIB = 4
 ) (
     input wire clk,
     input wire rst,
@@ -54,7 +55,7 @@ module skd_csr #(
 
   localparam [31:0] BLOCK_ID = 32'h534B_4430;  // "SKD0"
   localparam [15:0] VERSION_MAJOR = 16'd1;
-  localparam [15:0] VERSION_MINOR = 16'd0;
+  localparam [15:0] VERSION_MINOR = 16'd1;
   localparam [31:0] BLOCK_VERSION = {VERSION_MAJOR, VERSION_MINOR};
   localparam STREAM_DEPTH = 64;
   localparam STREAM_ADDR_W = 6;
@@ -183,7 +184,7 @@ module skd_csr #(
   assign irq = irq_reg & ~rst;
 
   // LOCAL READ MUX
-  wire [31:0] build_word = {8'd0, N_TAU[7:0], N_OUT[7:0], N_IN[7:0]};
+  wire [31:0] build_word = {4'd0, N_FIB[3:0], N_TAU[7:0], N_OUT[7:0], N_IN[7:0]};
 
   always @(posedge clk) begin
     if (rst) begin

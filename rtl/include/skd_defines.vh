@@ -82,7 +82,7 @@
 `define SKD_WIN_ENS        6'd9      // 0x2400
 `define SKD_WIN_SRV        6'd10     // 0x2800
 `define SKD_WIN_TWT        6'd11     // 0x2C00
-`define SKD_NUM_UNIT_WIN   10        // windows 1 to 10 are forwarded to units
+`define SKD_NUM_UNIT_WIN   11        // windows 1 to 11 are forwarded to units
 `define SKD_REG_ACK_MAX    16        // cycles from request to acknowledge
 
 // MICROPROGRAM LOAD/STORE SPACE (64-bit word addresses)
@@ -97,7 +97,7 @@
 `define SKD_LS_BASE_AVAR   12'h300   // 0x300 to 0x7FF
 
 // INTERRUPT SOURCES (bit of the interrupt status register)
-`define SKD_IRQ_W              16
+`define SKD_IRQ_W              17
 `define SKD_IRQ_EPOCH          0
 `define SKD_IRQ_CAL_DONE       1
 `define SKD_IRQ_CAL_ERROR      2
@@ -114,5 +114,6 @@
 `define SKD_IRQ_LBK_FAULT      13
 `define SKD_IRQ_MEMBER_DROP    14
 `define SKD_IRQ_CONFIG_ERROR   15
+`define SKD_IRQ_FIBER          16
 
 `endif

@@ -5,12 +5,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from testbench import reset, start_clock, start_watchdog
 
-N_WIN = 10
+N_WIN = 11
 OKAY = 0
 SLVERR = 2
 BLOCK_ID = 0x534B4430
-BLOCK_VERSION = 1 << 16 | 0  # register map 1.0
-IRQ_W = 16
+BLOCK_VERSION = 1 << 16 | 1  # register map 1.1
+IRQ_W = 17
+IRQ_FIBER = 16
 FLAG_LOSS = 1 << 2
 
 
@@ -186,7 +187,7 @@ async def test_local_registers(dut):
         assert await host.read(offset) == (value, OKAY), f"reset value at {offset:#x}"
     assert int(dut.irq.value) == 0
     build, resp = await host.read(0x008)
-    assert resp == OKAY and build == (11 << 16) | (2 << 8) | 4
+    assert resp == OKAY and build == (2 << 24) | (11 << 16) | (2 << 8) | 4
     for value in (0xDEADBEEF, 0x00000000, 0x12345678):
         assert await host.write(0x00C, value) == OKAY
         assert await host.read(0x00C) == (value, OKAY)
@@ -199,7 +200,7 @@ async def test_local_registers(dut):
     # unmapped local offsets and windows
     assert (await host.read(0x3F0))[1] == SLVERR
     assert await host.write(0x3F0, 1) == SLVERR
-    for window in (11, 12, 40, 63):
+    for window in (12, 13, 40, 63):
         data, resp = await host.read(window << 10)
         assert (data, resp) == (0, SLVERR)
         assert await host.write((window << 10) | 4, 1) == SLVERR
@@ -271,6 +272,27 @@ async def test_interrupts(dut):
     assert await host.write(0x010, 0x0006) == OKAY
     await ClockCycles(dut.clk, 3)
     assert await host.read(0x010) == (0, OKAY)
+    assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def test_fiber_interrupt(dut):
+    host, _ = await start(dut, seed=8)
+    all_sources = (1 << IRQ_W) - 1
+    assert await host.write(0x014, 0xFFFFFFFF) == OKAY
+    assert await host.read(0x014) == (all_sources, OKAY)
+    assert await host.write(0x014, 1 << IRQ_FIBER) == OKAY
+    await FallingEdge(dut.clk)
+    dut.irq_events.value = (1 << IRQ_FIBER) | 0x0001
+    await FallingEdge(dut.clk)
+    dut.irq_events.value = 0
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 1
+    assert await host.read(0x010) == ((1 << IRQ_FIBER) | 0x0001, OKAY)
+    assert await host.read(0x018) == (1 << IRQ_FIBER, OKAY)
+    assert await host.write(0x010, 1 << IRQ_FIBER) == OKAY
+    await ClockCycles(dut.clk, 3)
+    assert await host.read(0x010) == (0x0001, OKAY)
     assert int(dut.irq.value) == 0
 
 
