@@ -5,6 +5,8 @@ Offsets are bytes within the window. Every register acts at once, and none
 is shadowed to the epoch. Writes to read-only registers and any access to an
 offset not listed answer with SLVERR and have no effect. The acknowledge
 comes two cycles after the request, or up to 15 cycles for TABLE_DATA.
+Channel masks and the HIT_COUNT array cover N_CH = N_IN + 2 + N_FIB
+channels (22 in the large build, 8 in the small), fiber channels included.
 
 ======  ===============  ======  ===========  =========================================================
 Offset  Name             Access  Reset        Fields

@@ -3,8 +3,10 @@ Code-density calibration and fine time (skd_dnl)
 
 ``skd_dnl`` turns each stamped record into a fine-timed record, and it builds
 the code-to-time tables that it uses for this from histograms of oscillator
-B's edges. It has ``N_CH = N_IN + 2`` channels (18 in the large build, 6 in
-the small one), each with 256 interpolator codes.
+B's edges. It has ``N_CH = N_IN + 2 + N_FIB`` channels (22 in the large
+build, 8 in the small one), each with 256 interpolator codes. The receive
+marks of the fiber ports (channels N_IN + 2 and up) are calibrated like the
+user channels.
 
 We assume that B's edges fall at phases that are uniform over the coarse
 period P = 25/12 ns. Code c then collects hits in proportion to its bin
@@ -66,12 +68,23 @@ counted like B's edges. This is a handful of hits out of 2^16.
 Histogram and hit queue
 -----------------------
 
-Counted hits enter a 16-entry queue. The histogram RAM takes one hit every
-two cycles, and a sweep uses the cycles that the queue leaves free. A hit
-that finds the queue full is dropped. It is not counted toward 2^K and it
-sets the HIT_DROP error bit and DROP_COUNT. With hits at one every two cycles
-or slower nothing is dropped. The architecture's worst case of 18 hits in 48
-cycles fits.
+Counted hits enter a 16-entry queue. The histogram RAM takes one operation
+every two cycles (a read at issue and the write two cycles later), and a
+sweep uses the cycles that the queue leaves free. A hit that finds the queue
+full is dropped. It is not counted toward 2^K and it sets the HIT_DROP error
+bit and DROP_COUNT. With hits at one every two cycles or slower nothing is
+dropped.
+
+The worst load comes with every channel calibrating at once. Each channel
+then sees at most one of B's edges per 48 cycles, so the queue takes at most
+22 hits in 48 cycles in the large build, against the 24 operations that the
+RAM can do in that time. When the 22 hits come on consecutive cycles, 11 of
+them wait in the queue at the end of the burst, and a sweep operation
+already issued can hold off the first hit by two cycles more, which leaves
+at least four entries free. The queue is empty again before the next burst
+of B's edges. Test ``hit_budget`` of ``make unit-dnl`` drives bursts of 22
+hits every 48 cycles while a clear sweep competes, and checks that no hit is
+dropped.
 
 Table build
 -----------

@@ -2,7 +2,8 @@
 `include "skd_defines.vh"
 
 module skd_dnl #(
-    parameter N_IN = 16
+    parameter N_IN  = 16,
+    parameter N_FIB = 4
 ) (
     input wire clk,
     input wire rst,
@@ -31,10 +32,10 @@ module skd_dnl #(
     input wire [`SKD_CODE_W-1:0] s_hit_code,
 
     // FRONT ENDS AND EVENTS
-    output wire [N_IN+1:0] fe_cal_sel,
-    output wire [N_IN+1:0] cal_active,
-    output wire            cal_done,
-    output wire            cal_error,
+    output wire [N_IN+N_FIB+1:0] fe_cal_sel,
+    output wire [N_IN+N_FIB+1:0] cal_active,
+    output wire                  cal_done,
+    output wire                  cal_error,
 
     // HOST REGISTERS
     input  wire                       s_reg_req,
@@ -46,7 +47,7 @@ module skd_dnl #(
     output wire                       s_reg_err
 );
 
-  localparam N_CH = N_IN + 2;
+  localparam N_CH = N_IN + 2 + N_FIB;
   localparam CODE_W = `SKD_CODE_W;
   localparam CH_W = `SKD_CH_W;
   localparam CH_ADDR_W = $clog2(N_CH);

@@ -5,7 +5,7 @@ SOURCES  := rtl/common/skd_fifo.v rtl/common/skd_ram_1rw.v rtl/dnl/skd_dnl_fine.
 CHECKERS := dv/checkers/skd_dnl_checker.sv dv/checkers/skd_dnl_bind.sv \
             dv/checkers/skd_fifo_checker.sv dv/checkers/skd_ram_1rw_checker.sv \
             dv/checkers/skd_ram_1r1w_checker.sv dv/checkers/skd_common_bind.sv
-PARAMS   := N_IN=4
+PARAMS   := N_IN=4 N_FIB=2
 
 # Shared event counters and their checker
 SOURCES  += rtl/common/skd_event_counter.v

@@ -669,3 +669,57 @@ async def check_failure_and_build_order(dut):
         bench.queue_stamp(random.choice((ch_a, ch_b)), random.randrange(CODES), random_time())
     await drain_stamps(bench)
     assert bench.check_records() == 200
+
+
+@cocotb.test()
+async def hit_budget(dut):
+    """The worst hit load of the largest build: 22 hits in 48 cycles.
+
+    The hits come in bursts on consecutive cycles, spread over every counting
+    channel, while the last channel's clear sweep competes for the histogram.
+    No hit may be dropped.
+    """
+    start_watchdog(dut.clk, 40000)
+    bench = DnlBench(dut)
+    await bench.start()
+    rng = random.Random(11)
+    burst, window, rounds = 22, 48, 12
+    counting = list(range(bench.n_ch - 1))
+    await bench.configure(16, 1)
+    await bench.start_cal(sum(1 << ch for ch in counting))
+    for ch in counting:
+        await wait_counting(bench, ch)
+    await bench.start_cal(1 << (bench.n_ch - 1))
+    assert await bench.read(CALIBRATING) == (1 << bench.n_ch) - 1
+    sent = [0] * bench.n_ch
+    pattern = []
+    for _ in range(rounds):
+        for index in range(window):
+            if index < burst:
+                ch = counting[index % len(counting)]
+                sent[ch] += 1
+                pattern.append((ch, rng.randrange(CODES)))
+            else:
+                pattern.append(None)
+    edge = FallingEdge(dut.clk)
+    for hit in pattern:
+        await edge
+        dut.s_hit_valid.value = int(hit is not None)
+        if hit is not None:
+            dut.s_hit_channel.value = hit[0]
+            dut.s_hit_code.value = hit[1]
+        bench.cycle += 1
+    await edge
+    dut.s_hit_valid.value = 0
+    bench.cycle += 1
+    await bench.idle(40)
+    counted = [await bench.read(HIT_COUNT + 4 * ch) for ch in counting]
+    drops = await bench.read(DROP_COUNT)
+    assert drops == 0, f"{drops} hits dropped, counted {counted} of {sent}"
+    assert await bench.read(ERROR) == 0
+    for ch in counting:
+        assert counted[ch] == sent[ch], f"hits of channel {ch}"
+    # the clear sweep of the last channel runs to its end after the abort
+    await bench.write(CAL_ABORT, (1 << bench.n_ch) - 1)
+    await bench.idle(600)
+    assert await bench.read(CALIBRATING) == 0
