@@ -36,7 +36,8 @@ offset name         access reset       applied  fields
 Channel registers
 -----------------
 
-Channel ch has its register at base + 4 ch, for ch from 0 to N_CH - 1.
+Channel ch has its register at base + 4 ch, for ch from 0 to N_CH - 1, where
+N_CH = N_IN + 2 + N_FIB (22 in the large build, 8 in the small).
 
 ====== ============ ====== ======= ======== =======================================================
 base   name         access reset   applied  fields

@@ -10,6 +10,10 @@ record at stage 5 of the record pipeline. It also tags the return of the open
 injection, so that the reorder buffer in ``skd_tsc`` can take the decision
 once the gate has closed.
 
+The unit serves N_CH = N_IN + 2 + N_FIB channels (22 in the large build, 8
+in the small): the user inputs, the GNSS pulse, oscillator B and the receive
+marks of the fiber ports.
+
 We count time in fine units (2^-16 ns). A time of day ``{sec, ns, frac}`` is
 read as the fine count (sec x 10^9 + ns) x 2^16 + frac, and every sum and
 difference of times below is taken on that count. P_f = 136533 and the span of
@@ -53,8 +57,8 @@ Latency rises
 A write of a channel's latency (a host load of INIT or a tracker result) is
 announced in the cycle after it, and it is put in use either in that same
 cycle or later, so that the reorder buffer in ``skd_tsc`` never receives a
-record below its watermark. We write R = 4 N_CH + 50 (122 cycles in the large
-build, 74 in the small) and S = 4 P_f = 546132.
+record below its watermark. We write R = 4 N_CH + 50 (138 cycles in the large
+build, 82 in the small) and S = 4 P_f = 546132.
 
 - The unit counts rounds of R cycles from reset. For every channel it keeps
   two floors, each the smallest announced latency of a round plus S: the
@@ -127,7 +131,7 @@ pulse is prepared:
 - the code's delay is O = floor((code x 136533 + 128) / 256) fine units, and
   K = O + D_path, with D_path the channel's PATH register in force.
 
-For a user or GNSS channel the pulse is placed in the first cycle p >= c+7
+For a user, GNSS or fiber channel the pulse is placed in the first cycle p >= c+7
 that meets both conditions below. A tick before that cycle skips the channel
 instead.
 
@@ -136,6 +140,13 @@ instead.
   p-1-G to p-2, where G is the GUARD register in force when that record left.
   A live record is one with ``m_corr_gate`` and ``m_corr_cal`` low. A record
   in cycle p-1 does not move the pulse, because the decision is registered.
+
+A fiber channel receives the station's timing mark once per epoch, at an
+epoch cycle that the host knows from the port's link phase, the fiber's
+round trip and the station's turnaround. The host sets the channel's live
+window around that cycle, with room for the round trip to drift, so that the
+injection never lands on the mark. The guard then covers a mark that comes
+outside the window.
 
 Oscillator B's channel (N_IN+1) gets no guard, because B's records arrive
 every 48 cycles. Its pulse is placed midway between B edges, from the epoch
@@ -154,6 +165,21 @@ phase count needs B's record to be younger than 4096 cycles, and it is usable
 from cycle r + max(1, ceil(A / 47)), where A = ``coarse_count`` -
 ``s_bedge_coarse`` in cycle r. A channel that does not find its slot before
 the next tick is skipped at that tick.
+
+Every enabled channel must get its pulse within the shortest epoch (10 us,
+4,800 cycles). One injection takes 7 cycles from the choice to the earliest
+pulse, the time until the reorder buffer decides, and one cycle after the
+decision. The buffer decides once its watermark has passed the gate end,
+about 11 + (K + H + ``lat_max``) / P_f cycles after the pulse plus a few
+cycles of release and routing. At the largest gate (H = 2 P_f), a board path
+of 16 P_f and ``lat_max`` at the top of its span, that is under 60 cycles,
+and 22 injections take under 1,400 cycles. B's wait for its slot adds at most
+about 70 cycles. The rest of the epoch is left for live windows and guards.
+Test ``injection_budget`` of ``make unit-lbk`` enables every channel of each
+build at a 4,800-cycle epoch with a decision 60 cycles after each pulse, and
+checks that every channel gets its pulse in every epoch within the first
+half of it. Test ``fiber_windows`` checks the live windows of the fiber
+channels around their marks.
 
 In cycle p ``lbk_pulse`` is high for one cycle with ``lbk_sel`` one-hot on the
 channel and ``lbk_fine`` equal to the code. Both are zero in every other

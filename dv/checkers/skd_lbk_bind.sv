@@ -1,6 +1,6 @@
 // Checker binding for the loopback unit.
 bind skd_lbk skd_lbk_checker #(
-    .N_CH(N_IN + 2)
+    .N_CH(N_CH)
 ) u_skd_lbk_checker (
     .clk             (clk),
     .rst             (rst),

@@ -2,7 +2,8 @@
 `include "skd_defines.vh"
 
 module skd_lbk #(
-    parameter N_IN = 16
+    parameter N_IN  = 16,
+    parameter N_FIB = 4
 ) (
     input wire clk,
     input wire rst,
@@ -54,12 +55,12 @@ module skd_lbk #(
     input wire [  `SKD_TIME_W-1:0] tod_time,
     input wire                     epoch_tick,
     input wire [             19:0] interval_us,
-    input wire [         N_IN+1:0] cal_active,
+    input wire [   N_IN+N_FIB+1:0] cal_active,
 
     // LOOPBACK OUTPUT
     output wire                   lbk_pulse,
     output wire [`SKD_CODE_W-1:0] lbk_fine,
-    output wire [       N_IN+1:0] lbk_sel,
+    output wire [ N_IN+N_FIB+1:0] lbk_sel,
     output wire                   lbk_fault,
 
     // HOST REGISTERS
@@ -72,7 +73,8 @@ module skd_lbk #(
     output wire                       s_reg_err
 );
 
-  localparam N_CH = N_IN + 2;
+  localparam N_CH = N_IN + 2 + N_FIB;
+  localparam CH_B = N_IN + 1;
   localparam LAT_W = `SKD_LAT_W;
 
   // RESET HOLD
@@ -252,8 +254,9 @@ module skd_lbk #(
   assign live_valid = corr_valid && !corr_gate && !corr_cal;
 
   skd_lbk_sched #(
-      .N_IN(N_IN),
-      .N_CH(N_CH)
+      .N_IN (N_IN),
+      .N_FIB(N_FIB),
+      .N_CH (N_CH)
   ) u_sched (
       .clk               (clk),
       .rst               (rst),
@@ -268,7 +271,7 @@ module skd_lbk #(
       .window_length_flat(window_length_flat),
       .guard             (guard),
       .gate_half         (gate_half),
-      .b_latency         (lat_use_flat[(N_CH-1)*LAT_W+:LAT_W]),
+      .b_latency         (lat_use_flat[CH_B*LAT_W+:LAT_W]),
       .bedge_valid       (s_bedge_valid),
       .bedge_coarse      (s_bedge_coarse),
       .bedge_fine        (s_bedge_fine),

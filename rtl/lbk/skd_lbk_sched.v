@@ -2,8 +2,9 @@
 `include "skd_defines.vh"
 
 module skd_lbk_sched #(
-    parameter N_IN = 16,
-    parameter N_CH = N_IN + 2
+    parameter N_IN  = 16,
+    parameter N_FIB = 4,
+    parameter N_CH  = N_IN + 2 + N_FIB
 ) (
     input wire clk,
     input wire rst,

@@ -77,9 +77,10 @@ def slot_offset(code):
 class LbkModel:
     """Cycle model of skd_lbk written from the unit notes."""
 
-    def __init__(self, n_in):
+    def __init__(self, n_in, n_fib):
         self.n_in = n_in
-        self.n_ch = n_in + 2
+        self.n_fib = n_fib
+        self.n_ch = n_in + 2 + n_fib
         self.ch_b = n_in + 1
         self.rise_hold = 4 * self.n_ch + 50
         self.cycle = 0

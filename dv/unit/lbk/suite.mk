@@ -7,10 +7,10 @@ VARIANTS := large small
 SPLIT    := each
 
 ifeq ($(VARIANT),large)
-PARAMS := N_IN=16
+PARAMS := N_IN=16 N_FIB=4
 endif
 ifeq ($(VARIANT),small)
-PARAMS := N_IN=4
+PARAMS := N_IN=4 N_FIB=2
 endif
 
 # Shared event counters and their checker

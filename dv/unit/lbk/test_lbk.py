@@ -39,9 +39,10 @@ class Bench:
     def __init__(self, dut, seed=1, time_base=0):
         self.dut = dut
         self.n_in = int(dut.N_IN.value)
-        self.n_ch = self.n_in + 2
+        self.n_fib = int(dut.N_FIB.value)
+        self.n_ch = self.n_in + 2 + self.n_fib
         self.ch_b = self.n_in + 1
-        self.model = lm.LbkModel(self.n_in)
+        self.model = lm.LbkModel(self.n_in, self.n_fib)
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
         self.time_base = time_base
@@ -695,3 +696,70 @@ async def rise_hold(dut):
     ack = await load(lm.LAT_SPAN, 40)
     assert first_with(lm.LAT_SPAN, ack) == ack + 6, "rise back within the slack not at once"
     assert bench.corr_seen > 3 * hold
+
+
+@cocotb.test()
+async def injection_budget(dut):
+    """Every channel of the build gets its injection in each 10 us epoch.
+
+    The decision comes 60 cycles after the pulse, more than the reorder
+    buffer needs with a board path of 16 periods and lat_max at the top of
+    its span, and B waits for its slot between its edges.
+    """
+    bench = await start(dut, seed=21)
+    epoch = 4800
+    channels = list(range(bench.n_ch))
+    setup_loop(bench, channels, epoch)
+    await bench.settle()
+    bench.decide_delay = 60
+    epochs = 4
+    await bench.run(epoch * epochs)
+    ticks = [t for t in bench.tick_cycles if t > bench.tick_cycles[0]]
+    for first, last in zip(ticks, ticks[1:]):
+        placed = sorted(ch for cycle, ch, _ in bench.pulses if first < cycle <= last)
+        assert placed == channels, f"epoch from {first}: pulses on {placed}"
+        busy = max(cycle for cycle, _, _ in bench.pulses if first < cycle <= last) - first
+        assert busy < epoch // 2, f"epoch from {first}: last pulse {busy} cycles after the tick"
+    check_schedule(bench, channels, guard=64, windows={})
+    bench.read(lm.SKIPPED)
+    await bench.settle()
+    assert bench.reg_results[-1] == (0, 0)
+
+
+@cocotb.test()
+async def fiber_windows(dut):
+    """Fiber channels with live windows around the station's marks.
+
+    Each fiber channel sees one live record per epoch at its expected mark,
+    inside its live window, and its injection must miss both the window and
+    the guard after the mark.
+    """
+    bench = await start(dut, seed=22)
+    epoch = 1600
+    fibers = list(range(bench.n_in + 2, bench.n_ch))
+    setup_loop(bench, fibers, epoch)
+    windows = {}
+    for index, ch in enumerate(fibers):
+        # the first window opens before the first slot can be placed
+        windows[ch] = (5 + 40 * index, 160)
+        bench.write(lm.START + 4 * ch, windows[ch][0])
+        bench.write(lm.LENGTH + 4 * ch, windows[ch][1])
+    await bench.settle()
+    bench.decide_delay = 40
+    for _ in range(8):
+        tick = bench.tick_phase + epoch * ((bench.cycle - bench.tick_phase) // epoch + 1)
+        for ch in fibers:
+            opening, length = windows[ch]
+            mark = tick + opening + length // 2
+            bench.add_event(ch, bench.tod_true(mark - 12.5) - bench.lat_true[ch])
+        await bench.run(epoch)
+    check_schedule(bench, fibers, guard=64, windows=windows)
+    placed = [ch for _, ch, _ in bench.pulses]
+    for ch in fibers:
+        assert placed.count(ch) >= 6, f"fiber channel {ch}: {placed.count(ch)} injections"
+    for ch in fibers:
+        opening, length = windows[ch]
+        after = [c - max(t for t in bench.tick_cycles if t < c) for c, p, _ in bench.pulses if p == ch]
+        assert all(a >= opening + length for a in after[1:]), f"fiber channel {ch} slots {after}"
+    kinds = [kind for _, _, kind, _ in bench.decided]
+    assert kinds.count(lm.SAMPLE) >= 6 * len(fibers), kinds
