@@ -3,24 +3,26 @@
 
 module skd_tsc #(
     parameter N_IN          = 16,
+    parameter N_FIB         = 4,
     parameter HOLD_CYCLES   = 40,
-    parameter REORDER_DEPTH = HOLD_CYCLES + 4 * (N_IN + 2),
+    parameter REORDER_DEPTH = HOLD_CYCLES + 4 * (N_IN + 2 + N_FIB),
     parameter FLIGHT_DEPTH  = 32
 ) (
     input wire clk,
     input wire rst,
 
     // INTERPOLATORS
-    input wire [                N_IN+1:0] tdc_valid,
-    input wire [(N_IN+2)*`SKD_CODE_W-1:0] tdc_code,
+    input wire [                N_IN+N_FIB+1:0] tdc_valid,
+    input wire [(N_IN+2+N_FIB)*`SKD_CODE_W-1:0] tdc_code,
 
     // TIME BASE
-    input wire [`SKD_COARSE_W-1:0] coarse_count,
-    input wire [  `SKD_TIME_W-1:0] tod_time,
-    input wire                     epoch_tick,
-    input wire [  `SKD_TIME_W-1:0] grid_time,
-    input wire [         N_IN+1:0] cal_active,
-    input wire                     time_step,
+    input  wire [`SKD_COARSE_W-1:0] coarse_count,
+    input  wire [  `SKD_TIME_W-1:0] tod_time,
+    input  wire                     epoch_tick,
+    input  wire [  `SKD_TIME_W-1:0] grid_time,
+    input  wire [   N_IN+N_FIB+1:0] cal_active,
+    input  wire                     time_step,
+    output wire [              1:0] step_generation,
 
     // TOD HISTORY
     output wire                        hist_rd_en,
@@ -86,6 +88,15 @@ module skd_tsc #(
     output wire [  `SKD_CH_W-1:0] m_rec_channel,
     output wire [`SKD_FLAG_W-1:0] m_rec_flags,
 
+    // FIBER RECEIVE MARKS
+    output wire                   m_fib_valid,
+    output wire [ `SKD_FIB_W-1:0] m_fib_port,
+    output wire [`SKD_TIME_W-1:0] m_fib_time,
+    output wire [            1:0] m_fib_generation,
+
+    // DELIVERY BOUND, {step generation, key}
+    output wire [33:0] delivery_bound,
+
     output wire capture_drop,
 
     // HOST REGISTERS
@@ -98,7 +109,7 @@ module skd_tsc #(
     output wire                       s_reg_err
 );
 
-  localparam N_CH = N_IN + 2;
+  localparam N_CH = N_IN + 2 + N_FIB;
   localparam CODE_DEPTH = 4;
   localparam GROUP_DEPTH = CODE_DEPTH * N_CH;
   localparam KEY_W = 32;
@@ -108,7 +119,8 @@ module skd_tsc #(
   localparam LEVEL_W = $clog2(REORDER_DEPTH + 1);
 
   // RECORD PAYLOAD FIELDS
-  localparam LAT_RANGE_LSB = 0;
+  localparam GENERATION_LSB = 0;
+  localparam LAT_RANGE_LSB = GENERATION_LSB + GEN_W;
   localparam UNCAL_LSB = LAT_RANGE_LSB + 1;
   localparam LATENCY_LSB = UNCAL_LSB + 1;
   localparam FINE_LSB = LATENCY_LSB + `SKD_LAT_W;
@@ -156,20 +168,21 @@ module skd_tsc #(
 
   // STEP GENERATIONS
   wire [`SKD_COARSE_W-1:0] step_boundary;
-  wire [        GEN_W-1:0] step_generation;
+  wire [        GEN_W-1:0] step_count;
   wire                     step_recent;
   wire [        GEN_W-1:0] tod_generation;
 
   skd_tsc_step #(
       .GEN_W(GEN_W)
   ) u_step (
-      .clk         (clk),
-      .rst         (rst),
-      .time_step   (time_step),
-      .coarse_count(coarse_count),
-      .boundary    (step_boundary),
-      .generation  (step_generation),
-      .recent      (step_recent)
+      .clk           (clk),
+      .rst           (rst),
+      .time_step     (time_step),
+      .coarse_count  (coarse_count),
+      .boundary      (step_boundary),
+      .generation    (step_count),
+      .recent        (step_recent),
+      .tod_generation(step_generation)
   );
 
   skd_tsc_generation #(
@@ -177,7 +190,7 @@ module skd_tsc #(
   ) u_tod_generation (
       .coarse           (coarse_count),
       .boundary         (step_boundary),
-      .generation       (step_generation),
+      .generation       (step_count),
       .recent           (step_recent),
       .coarse_generation(tod_generation)
   );
@@ -220,7 +233,7 @@ module skd_tsc #(
   ) u_emit_generation (
       .coarse           (emit_coarse),
       .boundary         (step_boundary),
-      .generation       (step_generation),
+      .generation       (step_count),
       .recent           (step_recent),
       .coarse_generation(emit_generation)
   );
@@ -251,6 +264,7 @@ module skd_tsc #(
   assign corr_payload[LATENCY_LSB+:`SKD_LAT_W]   = s_corr_latency;
   assign corr_payload[UNCAL_LSB]                 = s_corr_uncal;
   assign corr_payload[LAT_RANGE_LSB]             = s_corr_lat_range;
+  assign corr_payload[GENERATION_LSB+:GEN_W]     = corr_generation;
 
   skd_tsc_key u_corr_key (
       .time_value(s_corr_time),
@@ -262,7 +276,7 @@ module skd_tsc #(
   ) u_corr_generation (
       .coarse           (s_corr_coarse),
       .boundary         (step_boundary),
-      .generation       (step_generation),
+      .generation       (step_count),
       .recent           (step_recent),
       .coarse_generation(corr_generation)
   );
@@ -391,15 +405,18 @@ module skd_tsc #(
       .decision_kind (decision_kind),
       .level         (reorder_level),
       .overflow      (reorder_overflow),
-      .stray         (stray)
+      .stray         (stray),
+      .delivery_bound(delivery_bound)
   );
 
   // ROUTING
-  wire gnss_stream;
-  wire discard;
+  wire             gnss_stream;
+  wire [N_FIB-1:0] fiber_stream;
+  wire             discard;
 
   skd_tsc_route #(
-      .N_IN(N_IN)
+      .N_IN (N_IN),
+      .N_FIB(N_FIB)
   ) u_route (
       .clk               (clk),
       .rst               (rst),
@@ -413,6 +430,7 @@ module skd_tsc #(
       .s_latency         (release_payload[LATENCY_LSB+:`SKD_LAT_W]),
       .s_uncal           (release_payload[UNCAL_LSB]),
       .s_lat_range       (release_payload[LAT_RANGE_LSB]),
+      .s_generation      (release_payload[GENERATION_LSB+:GEN_W]),
       .s_sample          (release_sample),
       .s_collide         (release_collide),
       .s_decision_valid  (decision_valid),
@@ -420,6 +438,7 @@ module skd_tsc #(
       .epoch_tick        (epoch_tick),
       .grid_time         (grid_time),
       .gnss_stream       (gnss_stream),
+      .fiber_stream      (fiber_stream),
       .m_decision_valid  (m_decision_valid),
       .m_decision_kind   (m_decision_kind),
       .m_decision_channel(m_decision_channel),
@@ -443,6 +462,10 @@ module skd_tsc #(
       .m_rec_time        (m_rec_time),
       .m_rec_channel     (m_rec_channel),
       .m_rec_flags       (m_rec_flags),
+      .m_fib_valid       (m_fib_valid),
+      .m_fib_port        (m_fib_port),
+      .m_fib_time        (m_fib_time),
+      .m_fib_generation  (m_fib_generation),
       .discard           (discard)
   );
 
@@ -453,6 +476,7 @@ module skd_tsc #(
 
   skd_tsc_regs #(
       .N_IN         (N_IN),
+      .N_FIB        (N_FIB),
       .REORDER_DEPTH(REORDER_DEPTH),
       .CODE_DEPTH   (CODE_DEPTH)
   ) u_regs (
@@ -467,6 +491,7 @@ module skd_tsc #(
       .s_reg_err       (s_reg_err),
       .channel_enable  (channel_enable),
       .gnss_stream     (gnss_stream),
+      .fiber_stream    (fiber_stream),
       .drop            (drop),
       .count_stream    (m_rec_valid),
       .count_hit       (m_hit_valid),

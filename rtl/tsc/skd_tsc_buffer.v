@@ -34,10 +34,30 @@ module skd_tsc_buffer #(
     // STATUS
     output wire [$clog2(DEPTH+1)-1:0] level,
     output wire                       overflow,
-    output wire                       stray
+    output wire                       stray,
+
+    // DELIVERY BOUND, {generation, key}
+    output wire [GEN_W+KEY_W-1:0] delivery_bound
 );
 
   localparam ORDER_W = GEN_W + KEY_W;
+
+  // Order of {generation, key}, as in the cells
+  function at_or_before;
+    input [ORDER_W-1:0] a;
+    input [ORDER_W-1:0] b;
+    reg [GEN_W-1:0] gen_ahead;
+    reg [KEY_W-1:0] lead;
+    begin
+      gen_ahead = b[KEY_W+:GEN_W] - a[KEY_W+:GEN_W];
+      lead      = b[KEY_W-1:0] - a[KEY_W-1:0];
+      if (gen_ahead == {GEN_W{1'b0}}) begin
+        at_or_before = ~lead[KEY_W-1];
+      end else begin
+        at_or_before = ~gen_ahead[GEN_W-1];
+      end
+    end
+  endfunction
 
   // A slot is taken when its record arrives, a cycle before the insert. A
   // released slot is read in the cycle after its pop and can be written
@@ -89,6 +109,8 @@ module skd_tsc_buffer #(
   end
 
   // SORTED CELLS
+  wire               head_valid;
+  wire [ORDER_W-1:0] head_key;
   wire [ORDER_W-1:0] release_key;
   wire               release_sample;
   wire               release_collide;
@@ -117,6 +139,8 @@ module skd_tsc_buffer #(
       .m_collide     (release_collide),
       .decision_valid(cell_decision_valid),
       .decision_kind (cell_decision_kind),
+      .head_valid    (head_valid),
+      .head_key      (head_key),
       .level         (level),
       .overflow      (overflow),
       .stray         (stray)
@@ -163,6 +187,48 @@ module skd_tsc_buffer #(
     out_collide_reg   <= release_collide;
     decision_kind_reg <= cell_decision_kind;
   end
+
+  // DELIVERY BOUND
+  // A record still held in cycle t lies at or after the head of the cells,
+  // and one not yet in them at or after the watermark it was compared with,
+  // which is W(t-2) for the record entering the cells. The lower of the two
+  // is delayed to the routing output, where every record popped before
+  // cycle t has appeared by cycle t+3.
+  localparam BOUND_DELAY = 2;
+
+  reg [ORDER_W-1:0] mark_delay_reg;
+  reg bound_head_valid_reg;
+  reg [ORDER_W-1:0] bound_head_reg;
+  reg [ORDER_W-1:0] bound_mark_reg;
+  reg [ORDER_W-1:0] bound_low_reg;
+  reg [ORDER_W-1:0] bound_delay_reg[0:BOUND_DELAY-1];
+  wire head_first = bound_head_valid_reg & at_or_before(bound_head_reg, bound_mark_reg);
+  integer stage;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bound_head_valid_reg <= 1'b0;
+      mark_delay_reg       <= {ORDER_W{1'b0}};
+      bound_head_reg       <= {ORDER_W{1'b0}};
+      bound_mark_reg       <= {ORDER_W{1'b0}};
+      bound_low_reg        <= {ORDER_W{1'b0}};
+      for (stage = 0; stage < BOUND_DELAY; stage = stage + 1) begin
+        bound_delay_reg[stage] <= {ORDER_W{1'b0}};
+      end
+    end else begin
+      mark_delay_reg       <= watermark_reg;
+      bound_head_valid_reg <= head_valid;
+      bound_head_reg       <= head_key;
+      bound_mark_reg       <= mark_delay_reg;
+      bound_low_reg        <= head_first ? bound_head_reg : bound_mark_reg;
+      bound_delay_reg[0]   <= bound_low_reg;
+      for (stage = 1; stage < BOUND_DELAY; stage = stage + 1) begin
+        bound_delay_reg[stage] <= bound_delay_reg[stage-1];
+      end
+    end
+  end
+
+  assign delivery_bound = bound_delay_reg[BOUND_DELAY-1];
 
   assign m_valid        = out_valid_reg;
   assign m_key          = out_key_reg;

@@ -3,7 +3,8 @@
 
 module skd_tsc_regs #(
     parameter N_IN          = 16,
-    parameter REORDER_DEPTH = 112,
+    parameter N_FIB         = 4,
+    parameter REORDER_DEPTH = 128,
     parameter CODE_DEPTH    = 4
 ) (
     input wire clk,
@@ -21,11 +22,12 @@ module skd_tsc_regs #(
     output wire                       s_reg_err,
 
     // CONTROLS
-    output wire [N_IN+1:0] channel_enable,
-    output wire            gnss_stream,
+    output wire [N_IN+N_FIB+1:0] channel_enable,
+    output wire                  gnss_stream,
+    output wire [     N_FIB-1:0] fiber_stream,
 
     // EVENTS
-    input wire [                   N_IN+1:0] drop,
+    input wire [             N_IN+N_FIB+1:0] drop,
     input wire                               count_stream,
     input wire                               count_hit,
     input wire                               count_bedge,
@@ -44,7 +46,7 @@ module skd_tsc_regs #(
     output wire capture_drop
 );
 
-  localparam N_CH = N_IN + 2;
+  localparam N_CH = N_IN + 2 + N_FIB;
   localparam DATA_W = `SKD_REG_DATA_W;
   localparam ADDR_W = `SKD_REG_ADDR_W;
   localparam LEVEL_W = $clog2(REORDER_DEPTH + 1);
@@ -80,7 +82,12 @@ module skd_tsc_regs #(
   localparam [7:0] CONFIG_DEPTH = CONFIG_DEPTH_NUMBER[7:0];
   localparam [3:0] CONFIG_CODE_DEPTH = CONFIG_CODE_NUMBER[3:0];
 
-  localparam [N_CH-1:0] ENABLE_RESET = {1'b1, {(N_CH - 1) {1'b0}}};
+  // CONTROL FIELDS
+  localparam CONTROL_GNSS_STREAM = 0;
+  localparam CONTROL_FIBER_STREAM = 8;
+
+  localparam integer B_NUMBER = `SKD_CH_B(N_IN);
+  localparam [N_CH-1:0] ENABLE_RESET = {{(N_CH - 1) {1'b0}}, 1'b1} << B_NUMBER;
 
   // REQUEST DECODE
   // Requests are ignored in reset and in the cycle after it.
@@ -104,25 +111,29 @@ module skd_tsc_regs #(
   end
 
   // CONTROLS
-  reg [N_CH-1:0] enable_reg;
-  reg            gnss_stream_reg;
+  reg [ N_CH-1:0] enable_reg;
+  reg             gnss_stream_reg;
+  reg [N_FIB-1:0] fiber_stream_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      enable_reg      <= ENABLE_RESET;
-      gnss_stream_reg <= 1'b0;
+      enable_reg       <= ENABLE_RESET;
+      gnss_stream_reg  <= 1'b0;
+      fiber_stream_reg <= {N_FIB{1'b0}};
     end else begin
       if (write && hit_enable) begin
         enable_reg <= s_reg_wdata[N_CH-1:0];
       end
       if (write && hit_control) begin
-        gnss_stream_reg <= s_reg_wdata[0];
+        gnss_stream_reg  <= s_reg_wdata[CONTROL_GNSS_STREAM];
+        fiber_stream_reg <= s_reg_wdata[CONTROL_FIBER_STREAM+:N_FIB];
       end
     end
   end
 
   assign channel_enable = enable_reg;
   assign gnss_stream    = gnss_stream_reg;
+  assign fiber_stream   = fiber_stream_reg;
 
   // REORDER LEVEL AND STATUS
   reg  [ LEVEL_W-1:0] high_water_reg;
@@ -227,7 +238,8 @@ module skd_tsc_regs #(
     if (hit_enable) begin
       read_data[N_CH-1:0] = enable_reg;
     end else if (hit_control) begin
-      read_data[0] = gnss_stream_reg;
+      read_data[CONTROL_GNSS_STREAM] = gnss_stream_reg;
+      read_data[CONTROL_FIBER_STREAM+:N_FIB] = fiber_stream_reg;
     end else if (hit_level) begin
       read_data[0+:LEVEL_W]  = reorder_level;
       read_data[16+:LEVEL_W] = high_water_reg;

@@ -31,6 +31,10 @@ module skd_tsc_reorder #(
     output wire       decision_valid,
     output wire [1:0] decision_kind,
 
+    // HEAD CELL, for the delivery bound
+    output wire                   head_valid,
+    output wire [GEN_W+KEY_W-1:0] head_key,
+
     // STATUS
     output wire [$clog2(DEPTH+1)-1:0] level,
     output wire                       overflow,
@@ -317,6 +321,8 @@ module skd_tsc_reorder #(
   assign m_collide      = out_cell_reg[COLLIDE_BIT];
   assign decision_valid = decision_valid_reg;
   assign decision_kind  = decision_kind_reg;
+  assign head_valid     = valid_reg[0];
+  assign head_key       = head[KEY_LSB+:ORDER_W];
   assign level          = level_reg;
   assign overflow       = overflow_reg;
   assign stray          = stray_reg;

@@ -2,7 +2,8 @@
 `include "skd_defines.vh"
 
 module skd_tsc_route #(
-    parameter N_IN = 16
+    parameter N_IN  = 16,
+    parameter N_FIB = 4
 ) (
     input wire clk,
     input wire rst,
@@ -18,6 +19,7 @@ module skd_tsc_route #(
     input wire [   `SKD_LAT_W-1:0] s_latency,
     input wire                     s_uncal,
     input wire                     s_lat_range,
+    input wire [              1:0] s_generation,
     input wire                     s_sample,
     input wire                     s_collide,
 
@@ -28,6 +30,7 @@ module skd_tsc_route #(
     input wire                   epoch_tick,
     input wire [`SKD_TIME_W-1:0] grid_time,
     input wire                   gnss_stream,
+    input wire [      N_FIB-1:0] fiber_stream,
 
     // LOOPBACK DECISION
     output wire                     m_decision_valid,
@@ -62,6 +65,12 @@ module skd_tsc_route #(
     output wire [  `SKD_CH_W-1:0] m_rec_channel,
     output wire [`SKD_FLAG_W-1:0] m_rec_flags,
 
+    // FIBER RECEIVE MARKS
+    output wire                   m_fib_valid,
+    output wire [ `SKD_FIB_W-1:0] m_fib_port,
+    output wire [`SKD_TIME_W-1:0] m_fib_time,
+    output wire [            1:0] m_fib_generation,
+
     // ROUTING EVENTS, for the counters
     output wire discard
 );
@@ -71,6 +80,11 @@ module skd_tsc_route #(
   localparam integer B_NUMBER = `SKD_CH_B(N_IN);
   localparam [CH_W-1:0] CH_GNSS = GNSS_NUMBER[CH_W-1:0];
   localparam [CH_W-1:0] CH_B = B_NUMBER[CH_W-1:0];
+  localparam integer FIB_NUMBER = `SKD_CH_FIB(N_IN, 0);
+  localparam integer FIB_END_NUMBER = `SKD_CH_FIB(N_IN, N_FIB);
+  localparam [CH_W-1:0] CH_FIB = FIB_NUMBER[CH_W-1:0];
+  localparam [CH_W:0] CH_FIB_END = FIB_END_NUMBER[CH_W:0];
+  localparam PORT_W = `SKD_FIB_W;
   localparam CHUNK_W = 32;
   localparam TOP_W = `SKD_TIME_W - 2 * CHUNK_W;
 
@@ -87,6 +101,9 @@ module skd_tsc_route #(
   reg  [   `SKD_LAT_W-1:0] cmp_latency_reg;
   reg                      cmp_uncal_reg;
   reg                      cmp_lat_range_reg;
+  reg  [              1:0] cmp_generation_reg;
+  reg                      cmp_fiber_reg;
+  reg  [       PORT_W-1:0] cmp_port_reg;
   reg                      cmp_sample_reg;
   reg                      cmp_collide_reg;
   reg                      cmp_decision_reg;
@@ -104,6 +121,12 @@ module skd_tsc_route #(
   wire [      CHUNK_W-1:0] time_low = s_time[0+:CHUNK_W];
   wire [      CHUNK_W-1:0] grid_low = grid_time[0+:CHUNK_W];
 
+  // FIBER PORT
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         CH_W-1:0] port_offset = s_channel - CH_FIB;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                     fiber = (s_channel >= CH_FIB) && ({1'b0, s_channel} < CH_FIB_END);
+
   always @(posedge clk) begin
     if (rst) begin
       cmp_valid_reg    <= 1'b0;
@@ -115,24 +138,39 @@ module skd_tsc_route #(
   end
 
   always @(posedge clk) begin
-    cmp_channel_reg   <= s_channel;
-    cmp_code_reg      <= s_code;
-    cmp_cal_reg       <= s_cal;
-    cmp_coarse_reg    <= s_coarse;
-    cmp_time_reg      <= s_time;
-    cmp_fine_reg      <= s_fine;
-    cmp_latency_reg   <= s_latency;
-    cmp_uncal_reg     <= s_uncal;
-    cmp_lat_range_reg <= s_lat_range;
-    cmp_sample_reg    <= s_sample;
-    cmp_collide_reg   <= s_collide;
-    cmp_kind_reg      <= s_decision_kind;
-    top_greater_reg   <= time_top > grid_top;
-    top_equal_reg     <= time_top == grid_top;
-    mid_greater_reg   <= time_mid > grid_mid;
-    mid_equal_reg     <= time_mid == grid_mid;
-    low_at_least_reg  <= time_low >= grid_low;
+    cmp_channel_reg    <= s_channel;
+    cmp_code_reg       <= s_code;
+    cmp_cal_reg        <= s_cal;
+    cmp_coarse_reg     <= s_coarse;
+    cmp_time_reg       <= s_time;
+    cmp_fine_reg       <= s_fine;
+    cmp_latency_reg    <= s_latency;
+    cmp_uncal_reg      <= s_uncal;
+    cmp_lat_range_reg  <= s_lat_range;
+    cmp_generation_reg <= s_generation;
+    cmp_fiber_reg      <= fiber;
+    cmp_port_reg       <= port_offset[PORT_W-1:0];
+    cmp_sample_reg     <= s_sample;
+    cmp_collide_reg    <= s_collide;
+    cmp_kind_reg       <= s_decision_kind;
+    top_greater_reg    <= time_top > grid_top;
+    top_equal_reg      <= time_top == grid_top;
+    mid_greater_reg    <= time_mid > grid_mid;
+    mid_equal_reg      <= time_mid == grid_mid;
+    low_at_least_reg   <= time_low >= grid_low;
   end
+
+  // STREAM BITS, padded to every port number
+  localparam PORTS = 1 << PORT_W;
+  wire [PORTS-1:0] stream_bits;
+
+  generate
+    if (N_FIB < PORTS) begin : g_stream_pad
+      assign stream_bits = {{(PORTS - N_FIB) {1'b0}}, fiber_stream};
+    end else begin : g_stream_full
+      assign stream_bits = fiber_stream[PORTS-1:0];
+    end
+  endgenerate
 
   // ROUTING DECISION
   // A tick in this cycle means the compare above used the grid time before
@@ -145,10 +183,12 @@ module skd_tsc_route #(
   wire is_b = (cmp_channel_reg == CH_B);
   wire is_gnss = (cmp_channel_reg == CH_GNSS);
   wire loopback = cmp_collide_reg;
+  wire fiber_shown = stream_bits[cmp_port_reg];
   wire to_bedge = live & is_b & ~loopback & after_grid & ~bedge_taken_reg & ~epoch_tick;
   wire to_hit = live & cmp_cal_reg;
   wire to_gnss = live & ~cmp_cal_reg & is_gnss;
-  wire to_rec = live & ~cmp_cal_reg & ~is_b & (~is_gnss | gnss_stream);
+  wire to_fib = live & ~cmp_cal_reg & cmp_fiber_reg;
+  wire to_rec = live & ~cmp_cal_reg & ~is_b & (~is_gnss | gnss_stream) & (~cmp_fiber_reg | fiber_shown);
   wire to_sample = cmp_valid_reg & cmp_sample_reg;
   wire to_discard = live & is_b & ~cmp_cal_reg & ~to_bedge;
 
@@ -169,6 +209,7 @@ module skd_tsc_route #(
   reg                     bedge_valid_reg;
   reg                     gnss_valid_reg;
   reg                     rec_valid_reg;
+  reg                     fib_valid_reg;
   reg                     discard_reg;
   reg [         CH_W-1:0] out_channel_reg;
   reg [  `SKD_CODE_W-1:0] out_code_reg;
@@ -177,6 +218,8 @@ module skd_tsc_route #(
   reg [   `SKD_LAT_W-1:0] out_latency_reg;
   reg [  `SKD_TIME_W-1:0] out_time_reg;
   reg [  `SKD_FLAG_W-1:0] out_flags_reg;
+  reg [       PORT_W-1:0] out_port_reg;
+  reg [              1:0] out_generation_reg;
   reg                     decision_record_reg;
 
   always @(posedge clk) begin
@@ -187,6 +230,7 @@ module skd_tsc_route #(
       bedge_valid_reg     <= 1'b0;
       gnss_valid_reg      <= 1'b0;
       rec_valid_reg       <= 1'b0;
+      fib_valid_reg       <= 1'b0;
       discard_reg         <= 1'b0;
       decision_record_reg <= 1'b0;
     end else begin
@@ -197,6 +241,7 @@ module skd_tsc_route #(
       bedge_valid_reg     <= to_bedge;
       gnss_valid_reg      <= to_gnss;
       rec_valid_reg       <= to_rec;
+      fib_valid_reg       <= to_fib;
       discard_reg         <= to_discard;
     end
   end
@@ -208,6 +253,8 @@ module skd_tsc_route #(
     out_fine_reg    <= cmp_fine_reg;
     out_latency_reg <= cmp_latency_reg;
     out_time_reg    <= cmp_time_reg;
+    out_port_reg    <= cmp_port_reg;
+    out_generation_reg <= cmp_generation_reg;
     out_flags_reg   <= {`SKD_FLAG_W{1'b0}};
     out_flags_reg[`SKD_FLAG_UNCAL] <= cmp_uncal_reg;
     out_flags_reg[`SKD_FLAG_COLLIDE] <= cmp_collide_reg;
@@ -242,6 +289,11 @@ module skd_tsc_route #(
   assign m_rec_time         = out_time_reg;
   assign m_rec_channel      = out_channel_reg;
   assign m_rec_flags        = out_flags_reg;
+
+  assign m_fib_valid        = fib_valid_reg & ~rst;
+  assign m_fib_port         = out_port_reg;
+  assign m_fib_time         = out_time_reg;
+  assign m_fib_generation   = out_generation_reg;
 
   assign discard            = discard_reg;
 

@@ -12,7 +12,8 @@ module skd_tsc_step #(
 
     output wire [`SKD_COARSE_W-1:0] boundary,
     output wire [        GEN_W-1:0] generation,
-    output wire                     recent
+    output wire                     recent,
+    output wire [        GEN_W-1:0] tod_generation
 );
 
   // The first stepped time of day is T(C+7) for a step pulse in cycle C.
@@ -42,8 +43,30 @@ module skd_tsc_step #(
     end
   end
 
-  assign boundary   = boundary_reg;
-  assign generation = generation_reg;
-  assign recent     = (recent_count_reg != {RECENT_W{1'b0}});
+  // GENERATION OF THE TIME OF DAY
+  // The step pulse is delayed to the cycle before C+7, so that this register
+  // holds the new generation from the first stepped time on. It needs no
+  // compare on the coarse count, which keeps the output port off the adder.
+  localparam PULSE_DELAY = 6;
+
+  reg [PULSE_DELAY-1:0] pulse_reg;
+  reg [      GEN_W-1:0] tod_generation_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pulse_reg          <= {PULSE_DELAY{1'b0}};
+      tod_generation_reg <= {GEN_W{1'b0}};
+    end else begin
+      pulse_reg <= {pulse_reg[PULSE_DELAY-2:0], time_step};
+      if (pulse_reg[PULSE_DELAY-1]) begin
+        tod_generation_reg <= tod_generation_reg + 1'b1;
+      end
+    end
+  end
+
+  assign boundary       = boundary_reg;
+  assign generation     = generation_reg;
+  assign recent         = (recent_count_reg != {RECENT_W{1'b0}});
+  assign tod_generation = tod_generation_reg;
 
 endmodule
