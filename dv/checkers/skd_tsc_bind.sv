@@ -1,6 +1,6 @@
 // Checker bindings for skd_tsc.
 bind skd_tsc skd_tsc_checker #(
-    .N_CH(N_IN + 2)
+    .N_CH(N_IN + 2 + N_FIB)
 ) u_skd_tsc_checker (
     .clk            (clk),
     .rst            (rst),
@@ -36,6 +36,13 @@ bind skd_tsc skd_tsc_checker #(
     .to_gnss        (u_route.to_gnss),
     .to_bedge       (u_route.to_bedge),
     .to_discard     (u_route.to_discard),
+    .to_fib         (u_route.to_fib),
+    .release_valid  (release_valid),
+    .release_key    (release_key),
+    .delivery_bound (delivery_bound),
+    .step_generation(step_generation),
+    .tod_generation (tod_generation),
+    .fib_valid      (m_fib_valid),
     .bedge_valid    (m_bedge_valid),
     .decision_valid (m_decision_valid),
     .hit_valid      (m_hit_valid),

@@ -44,12 +44,21 @@ module skd_tsc_checker #(
     input logic to_gnss,
     input logic to_bedge,
     input logic to_discard,
+    input logic to_fib,
     input logic bedge_valid,
     input logic decision_valid,
     input logic hit_valid,
     input logic gnss_valid,
     input logic rec_valid,
+    input logic fib_valid,
     input logic epoch_tick,
+
+    // DELIVERY BOUND
+    input logic        release_valid,
+    input logic [33:0] release_key,
+    input logic [33:0] delivery_bound,
+    input logic [ 1:0] step_generation,
+    input logic [ 1:0] tod_generation,
 
     // HOST REGISTERS
     input logic reg_req,
@@ -230,22 +239,70 @@ module skd_tsc_checker #(
   a_record_routed :
   assert property (
       @(posedge clk) disable iff (rst)
-      route_valid |-> route_sample || to_rec || to_hit || to_gnss || to_bedge || to_discard);
+      route_valid |-> route_sample || to_rec || to_hit || to_gnss || to_bedge || to_discard
+          || to_fib);
   a_sample_alone :
   assert property (
       @(posedge clk) disable iff (rst)
-      route_valid && route_sample |-> !(to_rec || to_hit || to_gnss || to_bedge || to_discard));
+      route_valid && route_sample |-> !(to_rec || to_hit || to_gnss || to_bedge || to_discard
+          || to_fib));
+  a_fiber_not_hit :
+  assert property (@(posedge clk) disable iff (rst) !(to_fib && (to_hit || to_gnss || to_bedge)));
   a_one_decision_at_a_time :
   assert property (
       @(posedge clk) disable iff (rst) !(route_valid && route_sample && route_decision));
   a_one_bedge_per_epoch :
   assert property (@(posedge clk) disable iff (rst) bedge_valid |-> !bedge_seen);
 
+  // DELIVERY BOUND
+  // A released record reaches the routing output two cycles after it leaves
+  // the buffer. No record may show there keyed below the bound of its
+  // cycle, and the bound never moves back or passes the watermark.
+  localparam BOUND_FILL = 16;
+  localparam ROUTE_STAGES = 2;
+  logic        routed_valid [ROUTE_STAGES];
+  logic [33:0] routed_key   [ROUTE_STAGES];
+  logic [33:0] bound_before;
+  always_ff @(posedge clk) begin
+    bound_before <= delivery_bound;
+    for (int stage = 0; stage < ROUTE_STAGES; stage++) begin
+      routed_valid[stage] <= rst ? 1'b0 : (stage == 0 ? release_valid : routed_valid[stage-1]);
+      routed_key[stage]   <= stage == 0 ? release_key : routed_key[stage-1];
+    end
+  end
+
+  int bound_age;
+  always_ff @(posedge clk) begin
+    if (rst) bound_age <= 0;
+    else if (bound_age < BOUND_FILL) bound_age <= bound_age + 1;
+  end
+
+  a_delivery_bound_kept :
+  assert property (
+      @(posedge clk) disable iff (rst)
+      bound_age == BOUND_FILL && routed_valid[ROUTE_STAGES-1] |->
+      at_or_before(
+      delivery_bound, routed_key[ROUTE_STAGES-1]
+  ));
+  a_delivery_bound_monotonic :
+  assert property (@(posedge clk) disable iff (rst) bound_age == BOUND_FILL |-> at_or_before(
+      bound_before, delivery_bound
+  ));
+  a_delivery_bound_behind_watermark :
+  assert property (@(posedge clk) disable iff (rst) bound_age == BOUND_FILL |-> at_or_before(
+      delivery_bound, watermark
+  ));
+
+  // The exported generation is counted from delayed step pulses, the internal
+  // one taken from the coarse count, which runs on by one a cycle from reset.
+  a_step_generation_of_tod :
+  assert property (@(posedge clk) disable iff (rst) step_generation == tod_generation);
+
   // RESET
   logic outputs_quiet;
 
   assign outputs_quiet = !stamp_valid && !decision_valid && !hit_valid && !bedge_valid
-      && !gnss_valid && !rec_valid && !reg_ack;
+      && !gnss_valid && !rec_valid && !fib_valid && !reg_ack;
 
   a_quiet_in_reset :
   assert property (@(posedge clk) rst |-> outputs_quiet);

@@ -57,7 +57,14 @@ public_flat_rd -module "skd_tsc" -var "m_rec_valid"
 public_flat_rd -module "skd_tsc" -var "m_rec_time"
 public_flat_rd -module "skd_tsc" -var "m_rec_channel"
 public_flat_rd -module "skd_tsc" -var "m_rec_flags"
+public_flat_rd -module "skd_tsc" -var "m_fib_valid"
+public_flat_rd -module "skd_tsc" -var "m_fib_port"
+public_flat_rd -module "skd_tsc" -var "m_fib_time"
+public_flat_rd -module "skd_tsc" -var "m_fib_generation"
+public_flat_rd -module "skd_tsc" -var "delivery_bound"
+public_flat_rd -module "skd_tsc" -var "step_generation"
 public_flat_rd -module "skd_tsc" -var "capture_drop"
+public_flat_rd -module "skd_tsc" -var "watermark"
 public_flat_rw -module "skd_tsc" -var "s_reg_req"
 public_flat_rw -module "skd_tsc" -var "s_reg_write"
 public_flat_rw -module "skd_tsc" -var "s_reg_addr"
@@ -72,6 +79,10 @@ public_flat_rd -module "skd_tsc_reorder" -var "in_valid_reg"
 public_flat_rd -module "skd_tsc_reorder" -var "level_reg"
 public_flat_rd -module "skd_tsc_reorder" -var "natural_pop"
 public_flat_rd -module "skd_tsc_reorder" -var "forced_pop"
+public_flat_rd -module "skd_tsc_reorder" -var "head_gate"
+public_flat_rd -module "skd_tsc_reorder" -var "head_key"
+public_flat_rd -module "skd_tsc_reorder" -var "valid_reg"
+public_flat_rd -module "skd_tsc_reorder" -var "pop"
 
 // GROUP FIFO
 public_flat_rd -module "skd_fifo" -var "level_reg"
