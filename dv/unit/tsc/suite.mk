@@ -10,16 +10,16 @@ CHECKERS := dv/checkers/skd_tsc_checker.sv dv/checkers/skd_tsc_reorder_checker.s
 VARIANTS := small large errors
 
 ifeq ($(VARIANT),small)
-PARAMS := N_IN=4
+PARAMS := N_IN=4 N_FIB=2
 endif
 ifeq ($(VARIANT),large)
-PARAMS := N_IN=16
+PARAMS := N_IN=16 N_FIB=4
 endif
 
 # Corrected records that break the arrival contract on purpose, with the
 # checker's arrival assertions replaced by the unit's own status bits.
 ifeq ($(VARIANT),errors)
-PARAMS      := N_IN=4
+PARAMS      := N_IN=4 N_FIB=2
 DEFINES     := SKD_TSC_CONTRACT_ERRORS
 TEST_MODULE := test_tsc_errors
 endif

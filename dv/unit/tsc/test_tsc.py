@@ -6,7 +6,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from testbench import start_watchdog
 from tsc_bench import (COUNT_NAMES, REG_CONFIG, REG_CONTROL, REG_COUNT, REG_DROP,
                        REG_ENABLE, REG_LEVEL, REG_STATUS, TscBench)
-from tsc_model import COLLIDE, FLAG_COLLIDE, MISSING, PERIOD_FINE, SAMPLE, pack, tod
+from tsc_model import (COLLIDE, FLAG_COLLIDE, MISSING, PERIOD_FINE, SAMPLE, order_before, pack, tod,
+                       unpack)
 
 STATUS_OVERFLOW = 1 << 0
 
@@ -101,7 +102,7 @@ async def same_and_adjacent_periods(dut):
     rng = random.Random(13)
     # The time of day crosses a second boundary about 960 cycles in.
     bench = TscBench(dut, t0=(77 * 10**9 + 999_998_000) * 65536, seed=13)
-    spread = [0, 16, 3, 9, 12, 7] * 3
+    spread = [0, 16, 3, 9, 12, 7] * 4
     for ch in range(bench.n_ch):
         bench.latency[ch] = spread[ch] * PERIOD_FINE + rng.randrange(PERIOD_FINE)
     bench.uncal[1] = True
@@ -125,7 +126,7 @@ async def backlog(dut):
     """A 16-period latency on one channel, the others hit at counts 0 and 8."""
     start_watchdog(dut.clk, 20000)
     bench = TscBench(dut, seed=14)
-    slow = bench.n_ch - 1
+    slow = bench.b
     for ch in range(bench.n_ch):
         bench.latency[ch] = 16 * PERIOD_FINE if ch == slow else 0
     await bench.start()
@@ -308,7 +309,7 @@ async def registers(dut):
     assert control == 0
     assert not await bench.write(REG_CONTROL, 0xFFFFFFFF)
     control, _ = await bench.read(REG_CONTROL)
-    assert control == 1
+    assert control == 1 | ((1 << bench.n_fib) - 1) << 8, f"control {control:#x}"
 
     # Counters follow the outputs and clear on a write
     rng = random.Random(18)
@@ -510,8 +511,9 @@ async def group_backlog(dut):
     depth = int(fifo.DEPTH.value)
     dut._log.info("group FIFO peak %d of %d", peak, depth)
     assert depth == 4 * bench.n_ch, f"group FIFO of {depth} entries"
-    # With six channels the merge keeps up too well to build a backlog.
-    if bench.n_ch > 6:
+    # With the small build's eight channels the merge keeps up too well to
+    # build a backlog.
+    if bench.n_in > 4:
         assert peak > 16, f"group FIFO peak {peak}"
     await check_status_clean(bench)
 
@@ -622,3 +624,168 @@ async def hold_end_late(dut):
 
     status, _ = await bench.read(REG_STATUS)
     assert status == STATUS_LATE, f"status {status:#x}"
+
+
+@cocotb.test()
+async def rated_every_channel(dut):
+    """Every channel, the fiber channels included, fires once every 32
+    cycles, first all in one cycle and then each at a phase of its own:
+    nothing is lost, the merge keeps its timing and the stream, with every
+    fiber stream bit set, keeps time order."""
+    start_watchdog(dut.clk, 30000)
+    rng = random.Random(41)
+    bench = TscBench(dut, seed=41)
+    random_latencies(bench, rng)
+    await bench.start()
+    bench.enable_all(fiber_stream=(1 << bench.n_fib) - 1)
+    await bench.run(8)
+
+    windows = 40
+    phases = [rng.randrange(32) for _ in range(bench.n_ch)]
+    for window in range(windows):
+        for ch in range(bench.n_ch):
+            phase = 0 if window < windows // 2 else phases[ch]
+            bench.add_strobe(40 + 32 * window + phase, ch, rng.randrange(256))
+    await bench.settle()
+    bench.check(dut._log)
+    assert sum(bench.model.drops) == 0, bench.model.drops
+    assert len(bench.records) == windows * bench.n_ch
+    assert len(bench.out["fib"]) == windows * bench.n_fib
+    assert len(bench.out["stream"]) == windows * (bench.n_ch - 1)
+    await check_drop_counters(bench)
+    high_water = await check_status_clean(bench)
+    dut._log.info("%d channels, reorder high-water mark %d", bench.n_ch, high_water)
+
+
+@cocotb.test()
+async def delivery_bound_backlog(dut):
+    """A loopback candidate at the head of the buffer, undecided while a full
+    merge backlog piles up behind it, after which the records leave one per
+    cycle. No record may reach the routing output keyed below the delivery
+    bound of its cycle, while many reach it after the watermark has passed
+    them. The bound passes every record once the backlog has drained."""
+    start_watchdog(dut.clk, 20000)
+    bench = TscBench(dut, seed=43)
+    await bench.start()
+    bench.enable_all(fiber_stream=(1 << bench.n_fib) - 1)
+    await bench.run(8)
+
+    base = 80
+    centre = (base + 20) * PERIOD_FINE + PERIOD_FINE // 3
+    strobe, _ = bench.add_event(0, centre)
+    burst = [ch for ch in range(1, bench.n_ch) if ch != bench.b]
+    for cycle in range(strobe, strobe + 4):
+        for ch in burst:
+            bench.add_strobe(cycle, ch, (29 * ch + 7 * cycle) % 256)
+    bench.add_injection(0, base, bench.t0 + centre - 2 * PERIOD_FINE,
+                        bench.t0 + centre + 2 * PERIOD_FINE)
+
+    # Watermark history, and the cycles with an undecided candidate at the head
+    reorder = dut.u_buffer.u_reorder
+    marks = []
+    blocked = 0
+    passed_late = 0
+    lag = 0
+    shown = 0
+
+    async def watch():
+        nonlocal blocked, passed_late, lag, shown
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            word = int(dut.watermark.value)
+            marks.append((word >> 32, word & 0xFFFFFFFF))
+            head = int(reorder.head_key.value)
+            head = (head >> 32, head & 0xFFFFFFFF)
+            if int(reorder.valid_reg.value) & 1 and int(reorder.head_gate.value) \
+                    and int(reorder.level_reg.value) > 1 and not order_before(marks[-1], head):
+                blocked += 1
+            times = []
+            if int(dut.m_rec_valid.value):
+                times.append((int(dut.m_rec_channel.value), unpack(int(dut.m_rec_time.value))))
+            if int(dut.m_fib_valid.value):
+                times.append((bench.fib0 + int(dut.m_fib_port.value),
+                              unpack(int(dut.m_fib_time.value))))
+            for channel, time in times:
+                record = bench.by_time.get((channel, time))
+                if record is None:
+                    continue
+                shown += 1
+                pair = bench.order_pair(record)
+                # cycles since the watermark first lay past this record
+                passed = [i for i, mark in enumerate(marks[:-1]) if order_before(pair, mark)]
+                if passed:
+                    passed_late += 1
+                    lag = max(lag, len(marks) - 1 - passed[0])
+
+    # B's latency, with no B record about, rises so that lat_max holds the
+    # watermark between the candidate and the gate end (it settles about a
+    # period below the hold given here), until
+    # the backlog has arrived and some cycles more. It then falls to zero.
+    hold = bench.t0 + centre + 3 * PERIOD_FINE // 2
+    release = strobe + 4 * len(burst) + 45
+    watcher = cocotb.start_soon(watch())
+    while bench.cycle < release:
+        lift = tod(bench.t0, bench.cycle - 3) - 5 * PERIOD_FINE - hold
+        bench.latency[bench.b] = min(max(lift, 0), (1 << 24) - 1) if bench.cycle >= strobe else 0
+        await bench.run(1)
+    bench.latency[bench.b] = 0
+    await bench.settle()
+    watcher.cancel()
+    want = bench.check(dut._log)
+    assert [kind for kind, _ in want["decisions"]] == [SAMPLE]
+    assert sum(bench.model.drops) == 0
+    dut._log.info("undecided head for %d cycles, %d of %d records shown after the "
+                  "watermark passed them, by up to %d cycles", blocked, passed_late, shown, lag)
+    assert blocked > 0, "no due record waited behind an undecided candidate"
+    assert passed_late >= 3 * len(burst), "the watermark passed too few records ahead of them"
+    for record in bench.records:
+        assert order_before(bench.order_pair(record), bench.bound), \
+            f"delivery bound {bench.bound} never passed {record}"
+    await check_status_clean(bench)
+
+
+@cocotb.test()
+async def fiber_routing(dut):
+    """Receive marks of the fiber channels go to m_fib_* with their port, time
+    and step generation, across a step, and to the stream only for ports with
+    their stream bit. CAL hits of a fiber channel go to the histogram and a
+    loopback sample to its decision, a collided pair to the fiber output."""
+    start_watchdog(dut.clk, 40000)
+    rng = random.Random(47)
+    bench = TscBench(dut, seed=47)
+    random_latencies(bench, rng)
+    mask = 0b0101 & ((1 << bench.n_fib) - 1)
+    await bench.start()
+    bench.enable_all(fiber_stream=mask)
+    await bench.run(8)
+
+    step = 3 * 10**9 * NS + 40_000 * NS + NS // 2
+    bench.add_step(1500, step)
+    # Fiber marks stay clear of the two loopback gates
+    for k in range(600):
+        ch = bench.fib0 + k % bench.n_fib
+        period = 30 + 5 * k + rng.randrange(3)
+        if min(abs(period - 920), abs(period - 1220)) > 8:
+            bench.add_event(ch, period * PERIOD_FINE + rng.randrange(PERIOD_FINE))
+    for k in range(300):
+        bench.add_event(rng.randrange(bench.n_in),
+                        rng.randrange(30, 3000) * PERIOD_FINE + rng.randrange(PERIOD_FINE))
+    calibrating = bench.fib0 + bench.n_fib - 1
+    bench.cal_schedule[400] = 1 << calibrating
+    bench.cal_schedule[700] = 0
+    loopback_case(bench, bench.fib0 + 1, 900, 1)
+    loopback_case(bench, bench.fib0, 1200, 2)
+    await bench.settle(400)
+    want = bench.check(dut._log)
+
+    assert [kind for kind, _ in want["decisions"]] == [SAMPLE, COLLIDE]
+    fib = bench.out["fib"]
+    assert {port for port, _, _ in fib} == set(range(bench.n_fib))
+    assert {gen for _, _, gen in fib} == {0, 1}, "no fiber record on both sides of the step"
+    streamed = {ch - bench.fib0 for ch, _, _ in bench.out["stream"] if ch >= bench.fib0}
+    assert streamed == {p for p in range(bench.n_fib) if (mask >> p) & 1}, streamed
+    assert any(ch == calibrating for ch, _ in bench.out["hits"]), "no fiber CAL hit"
+    collided = [r for r in bench.out["stream"] if r[2] & FLAG_COLLIDE]
+    assert len(collided) == 2, collided
+    await check_status_clean(bench)

@@ -6,7 +6,8 @@ from collections import defaultdict, deque
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from testbench import reset, start_clock
-from tsc_model import PERIOD_FINE, TscModel, linear_fine, pack, tod, tod_stepped, unpack
+from tsc_model import (PERIOD_FINE, TscModel, generation, linear_fine, order_before, pack,
+                       sort_key, tod, tod_stepped, unpack)
 
 CORR_LATENCY = 8          # stamp to corrected bus in the testbench's dnl and lbk
 LBK_STAGES = 6            # latency lookup to corrected bus in skd_lbk
@@ -14,6 +15,9 @@ ANNOUNCE_DELAY = 7        # latency write to lat_max in skd_lbk
 RISE_SLACK = 4 * PERIOD_FINE
 HIST_DEPTH = 128
 REG_ACK_MAX = 16
+SAMPLE_KIND = 0
+BOUND_FILL = 16           # reset to the first cycle whose delivery bound is checked
+FIBER_STREAM_LSB = 8      # CONTROL field of the fiber stream bits
 
 # Register offsets of the window
 REG_ENABLE = 0x000
@@ -41,7 +45,9 @@ class TscBench:
     def __init__(self, dut, t0=None, seed=1):
         self.dut = dut
         self.n_in = int(dut.N_IN.value)
-        self.n_ch = self.n_in + 2
+        self.n_fib = int(dut.N_FIB.value)
+        self.fib0 = self.n_in + 2
+        self.n_ch = self.n_in + 2 + self.n_fib
         self.gnss = self.n_in
         self.b = self.n_in + 1
         self.rng = random.Random(seed)
@@ -56,6 +62,8 @@ class TscBench:
         self.cal_active = 0
         self.cal_schedule = {}
         self.gnss_stream = False
+        self.fiber_stream = 0
+        self.check_bound = True
         self.strobes = defaultdict(list)
         self.injections = []
         self.ticks = {}
@@ -68,11 +76,15 @@ class TscBench:
         self.start_model()
 
     def start_model(self):
-        self.model = TscModel(self.n_in, self.t0, self.steps)
+        self.model = TscModel(self.n_in, self.n_fib, self.t0, self.steps)
         self.records = []
+        self.by_time = {}
+        self.forced_times = set()
+        self.bound = None
+        self.bound_late = []      # (cycle, record) shown keyed below the bound
         self.pipeline = deque()
         self.hist_pending = {}
-        self.out = {"stream": [], "hits": [], "gnss": [], "bedge": [],
+        self.out = {"stream": [], "hits": [], "gnss": [], "bedge": [], "fib": [],
                     "decisions": []}
         self.drop_pulses = 0
         self.grid = None
@@ -132,9 +144,9 @@ class TscBench:
         self.announced[channel] = (self.cycle + ANNOUNCE_DELAY, value)
         self.rises[channel] = (self.cycle + hold + 1, value)
 
-    def enable_all(self, gnss_stream=True):
+    def enable_all(self, gnss_stream=True, fiber_stream=0):
         self.reg(True, REG_ENABLE, (1 << self.n_ch) - 1)
-        self.reg(True, REG_CONTROL, int(gnss_stream))
+        self.reg(True, REG_CONTROL, int(gnss_stream) | fiber_stream << FIBER_STREAM_LSB)
 
     async def read(self, addr):
         """Read one register now, running cycles until it is answered."""
@@ -194,6 +206,7 @@ class TscBench:
         self.reg_wait = None
         self.enable = 1 << self.b
         self.gnss_stream = False
+        self.fiber_stream = 0
         self.steps.clear()
         self.announced.clear()
         self.rises.clear()
@@ -232,6 +245,7 @@ class TscBench:
                         self.enable = data
                     if write and addr == REG_CONTROL:
                         self.gnss_stream = bool(data & 1)
+                        self.fiber_stream = (data >> FIBER_STREAM_LSB) & ((1 << self.n_fib) - 1)
                     reg_wait = None
                 else:
                     assert waited < REG_ACK_MAX, f"no ack for register {addr:#x}"
@@ -296,6 +310,7 @@ class TscBench:
             if out_cycle - LBK_STAGES == n:
                 TscModel.correct(record, self.latency[record.channel],
                                  self.uncal[record.channel], self.lat_range[record.channel])
+                self.by_time[(record.channel, record.time)] = record
         if self.pipeline and self.pipeline[0][0] == n:
             _, record = self.pipeline.popleft()
             inj = self.open_injection
@@ -318,6 +333,7 @@ class TscBench:
         elif n in self.forced:
             # A record driven straight onto the corrected bus
             channel, time, gate = self.forced.pop(n)
+            self.forced_times.add((channel, time))
             self.drive("s_corr_valid", 1)
             self.drive("s_corr_channel", channel)
             self.drive("s_corr_cal", 0)
@@ -329,9 +345,32 @@ class TscBench:
             self.drive("s_corr_valid", 0)
             self.drive("s_corr_gate", 0)
 
+    def order_pair(self, record):
+        return (generation(record.coarse, self.steps), sort_key(record.time))
+
+    def shown(self, n, channel, time):
+        """A record at the routing output must not lie below the bound."""
+        if not self.check_bound or n < BOUND_FILL or (channel, time) in self.forced_times:
+            return
+        record = self.by_time.get((channel, time))
+        assert record is not None, f"no record of channel {channel} at time {time}"
+        pair = self.order_pair(record)
+        if order_before(pair, self.bound):
+            self.bound_late.append((n, record))
+
     def sample_outputs(self, n):
         dut = self.dut
         # n is the cycle whose register outputs are visible now
+        want_generation = generation(n, self.steps)
+        assert int(dut.step_generation.value) == want_generation, \
+            f"step generation {int(dut.step_generation.value)} in cycle {n}, " \
+            f"expected {want_generation}"
+        bound = int(dut.delivery_bound.value)
+        bound = (bound >> 32, bound & 0xFFFFFFFF)
+        if self.check_bound and n > BOUND_FILL:
+            assert not order_before(bound, self.bound), \
+                f"delivery bound moved back in cycle {n}: {self.bound} to {bound}"
+        self.bound = bound
         if int(dut.hist_rd_en.value):
             addr = int(dut.hist_rd_addr.value)
             age = (n - addr) % HIST_DEPTH
@@ -344,6 +383,11 @@ class TscBench:
             self.out["stream"].append((int(dut.m_rec_channel.value),
                                        unpack(int(dut.m_rec_time.value)),
                                        int(dut.m_rec_flags.value)))
+            self.shown(n, *self.out["stream"][-1][:2])
+        if int(dut.m_fib_valid.value):
+            self.out["fib"].append((int(dut.m_fib_port.value), unpack(int(dut.m_fib_time.value)),
+                                    int(dut.m_fib_generation.value)))
+            self.shown(n, self.fib0 + self.out["fib"][-1][0], self.out["fib"][-1][1])
         if int(dut.m_hit_valid.value):
             self.out["hits"].append((int(dut.m_hit_channel.value),
                                      int(dut.m_hit_code.value)))
@@ -351,15 +395,19 @@ class TscBench:
             self.out["gnss"].append((int(dut.m_gnss_coarse.value), int(dut.m_gnss_fine.value),
                                      int(dut.m_gnss_latency.value),
                                      unpack(int(dut.m_gnss_time.value))))
+            self.shown(n, self.gnss, self.out["gnss"][-1][3])
         if int(dut.m_bedge_valid.value):
             self.out["bedge"].append((int(dut.m_bedge_coarse.value), int(dut.m_bedge_fine.value),
                                       int(dut.m_bedge_latency.value),
                                       unpack(int(dut.m_bedge_time.value))))
+            self.shown(n, self.b, self.out["bedge"][-1][3])
         if int(dut.m_decision_valid.value):
             kind = int(dut.m_decision_kind.value)
             fields = (int(dut.m_decision_channel.value), int(dut.m_decision_coarse.value),
                       int(dut.m_decision_fine.value), unpack(int(dut.m_decision_time.value)))
             self.out["decisions"].append((kind, fields))
+            if kind == SAMPLE_KIND:
+                self.shown(n, fields[0], fields[3])
             inj = self.open_injection
             assert inj is not None, "decision without an open injection"
             inj.decision = (kind, fields)
@@ -396,7 +444,8 @@ class TscBench:
             nxt = self.grid_list[i + 1] if i + 1 < len(self.grid_list) else None
             epochs.append((grid, nxt))
         injections = [inj.tagged for inj in self.done_injections]
-        return self.model.route(self.records, injections, epochs, self.gnss_stream)
+        return self.model.route(self.records, injections, epochs, self.gnss_stream,
+                                self.fiber_stream)
 
     def check(self, log=None):
         assert self.stamp_count == len(self.records), \
@@ -408,7 +457,7 @@ class TscBench:
         for i in range(1, len(times)):
             assert times[i] >= times[i - 1], \
                 f"stream goes back by {times[i - 1] - times[i]} fine units at record {i}"
-        for key in ("stream", "hits", "gnss", "bedge"):
+        for key in ("stream", "hits", "gnss", "bedge", "fib"):
             assert sorted(got[key]) == sorted(want[key]), \
                 f"{key}: got {len(got[key])}, expected {len(want[key])}; " \
                 f"missing {sorted(set(want[key]) - set(got[key]))[:4]} " \
@@ -423,9 +472,12 @@ class TscBench:
             f"decisions: got {got['decisions']}, expected {kinds_want}"
         assert self.drop_pulses == len(self.model.drop_cycles), \
             f"capture_drop pulsed {self.drop_pulses} times, expected {len(self.model.drop_cycles)}"
+        assert not self.bound_late, \
+            f"{len(self.bound_late)} records shown keyed below the delivery bound, " \
+            f"first {self.bound_late[0]}"
         if log:
-            log.info("records %d, stream %d, hits %d, gnss %d, bedge %d, decisions %d, drops %s",
-                     len(self.records), len(got["stream"]), len(got["hits"]),
-                     len(got["gnss"]), len(got["bedge"]), len(got["decisions"]),
+            log.info("records %d, stream %d, hits %d, gnss %d, bedge %d, fib %d, decisions %d, "
+                     "drops %s", len(self.records), len(got["stream"]), len(got["hits"]),
+                     len(got["gnss"]), len(got["bedge"]), len(got["fib"]), len(got["decisions"]),
                      self.model.drops)
         return want

@@ -40,6 +40,32 @@ def unpack(word):
     return (sec * NS_PER_SEC + ns) * FINE_PER_NS + frac
 
 
+KEY_MOD = 1 << 32
+GEN_MOD = 4
+
+
+def sort_key(total):
+    """32-bit sort key of a time: nanoseconds modulo 2^16 and the fraction,
+    continuous across a second boundary."""
+    ns_total, frac = divmod(total, FINE_PER_NS)
+    sec, ns = divmod(ns_total, NS_PER_SEC)
+    return ((ns + 512 * ((sec * 101) % 128)) % (1 << 16)) * FINE_PER_NS + frac
+
+
+def generation(coarse, steps):
+    """Step generation of a coarse count: the steps whose first stepped time
+    it is at or after."""
+    return sum(1 for cycle, _ in steps if coarse >= cycle + STEP_DELAY) % GEN_MOD
+
+
+def order_before(a, b):
+    """True when the order pair a = (generation, key) lies strictly before b."""
+    gen_ahead = (b[0] - a[0]) % GEN_MOD
+    if gen_ahead == 0:
+        return 0 < (b[1] - a[1]) % KEY_MOD < KEY_MOD // 2
+    return gen_ahead < GEN_MOD // 2
+
+
 def linear_fine(code):
     return (code * PERIOD_FINE) // 256
 
@@ -62,10 +88,12 @@ class TscModel:
     linear tables and fixed latencies, as in doc/units/tsc.rst.
     """
 
-    def __init__(self, n_in, t0, steps=()):
+    def __init__(self, n_in, n_fib, t0, steps=()):
         self.steps = steps
         self.n_in = n_in
-        self.n_ch = n_in + 2
+        self.n_fib = n_fib
+        self.fib0 = n_in + 2
+        self.n_ch = n_in + 2 + n_fib
         self.gnss = n_in
         self.b = n_in + 1
         self.t0 = t0
@@ -113,7 +141,7 @@ class TscModel:
             return MISSING
         return SAMPLE if len(tagged) == 1 else COLLIDE
 
-    def route(self, records, injections, epochs, gnss_stream):
+    def route(self, records, injections, epochs, gnss_stream, fiber_stream=0):
         """Expected outputs.
 
         injections: list of lists of tagged records, one list per injection.
@@ -131,7 +159,7 @@ class TscModel:
             elif kind == COLLIDE:
                 collide_ids.update(id(r) for r in tagged)
 
-        stream, hits, gnss, bedge = [], [], [], []
+        stream, hits, gnss, bedge, fib = [], [], [], [], []
         for r in records:
             if id(r) in sample_ids:
                 continue
@@ -147,6 +175,11 @@ class TscModel:
                     stream.append((r.channel, r.time, flags))
             elif r.channel < self.n_in:
                 stream.append((r.channel, r.time, flags))
+            elif self.fib0 <= r.channel < self.n_ch:
+                port = r.channel - self.fib0
+                fib.append((port, r.time, generation(r.coarse, self.steps)))
+                if (fiber_stream >> port) & 1:
+                    stream.append((r.channel, r.time, flags))
 
         b_live = sorted((r for r in records
                          if r.channel == self.b and id(r) not in sample_ids
@@ -158,4 +191,4 @@ class TscModel:
                     bedge.append((r.coarse, r.fine, r.latency, r.time))
                     break
         return {"stream": stream, "hits": hits, "gnss": gnss,
-                "bedge": bedge, "decisions": decisions}
+                "bedge": bedge, "fib": fib, "decisions": decisions}
