@@ -135,6 +135,10 @@ Entering a mode clears good and bad. CTRL.ACQUIRE forces acquisition at the
 next decision (good, bad and X cleared, no event). There is no direct path
 from acquisition to holdover.
 
+The output ``gnss_mode`` carries the code of the mode in force. It changes
+only with a decision, between the close of an epoch and its
+``program_start``, and the fiber unit reads it from there.
+
 Queue and counter timing
 ------------------------
 

@@ -87,4 +87,12 @@ module skd_gref_checker (
   a_mode_legal :
   assert property (@(posedge clk) disable iff (rst) mode != 2'd3);
 
+  // The mode moves only with a decision, which the fiber unit relies on.
+  logic mode_past_valid;
+  always_ff @(posedge clk) mode_past_valid <= !rst;
+
+  a_mode_at_decision :
+  assert property (@(posedge clk) disable iff (rst)
+      mode_past_valid && mode != $past(mode) |-> $past(decide_busy));
+
 endmodule

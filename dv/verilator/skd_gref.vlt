@@ -21,6 +21,7 @@ public_flat_rd -module "skd_gref" -var "m_ref_time"
 public_flat_rd -module "skd_gref" -var "program_start"
 public_flat_rd -module "skd_gref" -var "lock_event"
 public_flat_rd -module "skd_gref" -var "holdover_event"
+public_flat_rd -module "skd_gref" -var "gnss_mode"
 public_flat_rw -module "skd_gref" -var "s_reg_req"
 public_flat_rw -module "skd_gref" -var "s_reg_write"
 public_flat_rw -module "skd_gref" -var "s_reg_addr"

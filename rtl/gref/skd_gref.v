@@ -30,6 +30,7 @@ module skd_gref (
     output wire program_start,
     output wire lock_event,
     output wire holdover_event,
+    output wire [1:0] gnss_mode,
 
     // HOST REGISTERS
     input  wire                       s_reg_req,
@@ -74,6 +75,7 @@ module skd_gref (
   assign m_ref_valid = ref_valid & ~rst;
   assign lock_event = lock_pulse & ~rst;
   assign holdover_event = holdover_pulse & ~rst;
+  assign gnss_mode = mode;
 
   // INTERVAL IN FINE UNITS AND CYCLES
   reg [29:0] interval_ns_part_reg;

@@ -289,6 +289,8 @@ class GrefBench:
         self.ls_pending = {}
         self.reg_pending = {}
         self.lost = set()  # arrival cycles of records that find the queue full
+        self.mode_seen = MODE_ACQUIRE
+        self.mode_changes = []  # (cycle, old, new) of gnss_mode
 
     # TIME
     def tod3(self, cycle):
@@ -428,6 +430,10 @@ class GrefBench:
             self.events.append((n, "lock"))
         if int(dut.holdover_event.value):
             self.events.append((n, "holdover"))
+        mode = int(dut.gnss_mode.value)
+        if n >= 1 and mode != self.mode_seen:
+            self.mode_changes.append((n, self.mode_seen, mode))
+        self.mode_seen = mode
         if n in self.reg_pending:
             write, addr = self.reg_pending.pop(n)
             assert int(dut.s_reg_ack.value) == 1, f"no register ack at cycle {n}"
@@ -482,6 +488,13 @@ class GrefBench:
             assert len(refs) == 1, f"{label} references {refs}"
             assert refs[0][1:] == decision["ref"], f"{label} reference {refs[0][1:]}, expected {decision['ref']}"
         assert decision["start_cycle"] in self.starts, f"{label} no program start at {decision['start_cycle']}"
+        # gnss_mode holds the mode left by the decision, and it moved only
+        # between this epoch's close and its program start.
+        assert self.mode_seen == m.mode, f"{label} gnss_mode {self.mode_seen}, expected {m.mode}"
+        for cycle, old, new in self.mode_changes:
+            assert decision["close_cycle"] < cycle <= decision["start_cycle"], \
+                f"{label} gnss_mode moved {old} to {new} at cycle {cycle} outside the decision"
+        self.mode_changes.clear()
 
     async def run_epoch(self, plan, label=""):
         """Run one epoch from just after a program start to just after the next one."""
