@@ -84,6 +84,37 @@ bit published flag
 5   x_AB origin in this epoch
 === =========================================
 
+Reading for the fiber unit
+--------------------------
+
+The fiber unit calibrates each link's asymmetry against our time minus
+GNSS, so the unit hands it e_T once per epoch as our reading. At each tick
+we take ``tick_tag`` and ``tod_generation`` of the tick cycle as the tag and
+generation of the epoch. In every epoch in which e_T is valid at
+``program_start``, ``m_reading_valid`` is high for one cycle, the cycle after
+``program_start``, together with the published set. An epoch without a
+valid e_T gives no reading.
+
+The reading is usable when ``gnss_mode`` is 0 (tracking) and
+``tod_generation`` equals the generation of the epoch in every cycle from
+the tick to the program start, both included. A step or a slew edge in that
+span, or any mode other than tracking, clears it. A change after the program
+start does not touch the reading of that epoch, and a change before the tick
+only sets the generation that the tick takes.
+
+======================== === ===== ============================================
+signal                   dir width meaning
+======================== === ===== ============================================
+tick_tag                 in  16    tag of the epoch of ``grid_time``
+tod_generation           in  8     generation of steps and slews of the time
+gnss_mode                in  2     mode of the GNSS reference
+m_reading_valid          out 1     reading of one epoch
+m_reading_tag            out 16    ``tick_tag`` at the epoch's tick
+m_reading_value          out 64    e_T, signed fine units
+m_reading_generation     out 8     ``tod_generation`` at the epoch's tick
+m_reading_usable         out 1     tracking and no generation change, as above
+======================== === ===== ============================================
+
 Ports
 -----
 

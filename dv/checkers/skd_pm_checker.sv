@@ -10,7 +10,8 @@ module skd_pm_checker (
     input logic        program_start,
     input logic        ag_busy,
     input logic        ab_busy,
-    input logic [ 5:0] residue
+    input logic [ 5:0] residue,
+    input logic        m_reading_valid
 );
 
   // HOST AND LOAD/STORE PORTS
@@ -27,6 +28,14 @@ module skd_pm_checker (
   // Nothing is still in flight when the set of an epoch is frozen.
   a_frozen_complete :
   assert property (@(posedge clk) disable iff (rst) program_start |-> !ag_busy && !ab_busy);
+  // READING
+  // A reading is handed over only in the cycle after a program start, so
+  // an epoch gives at most one.
+  a_reading_after_start :
+  assert property (@(posedge clk) disable iff (rst) m_reading_valid |-> $past(active && program_start));
+  a_reading_quiet_in_reset :
+  assert property (@(posedge clk) rst |=> !m_reading_valid);
+
   a_residue_range :
   assert property (@(posedge clk) disable iff (rst) residue < 6'd48);
 

@@ -28,3 +28,11 @@ public_flat_rw -module "skd_pm" -var "s_ls_wr"
 public_flat_rw -module "skd_pm" -var "s_ls_addr"
 public_flat_rw -module "skd_pm" -var "s_ls_wdata"
 public_flat_rd -module "skd_pm" -var "s_ls_rdata"
+public_flat_rw -module "skd_pm" -var "tick_tag"
+public_flat_rw -module "skd_pm" -var "tod_generation"
+public_flat_rw -module "skd_pm" -var "gnss_mode"
+public_flat_rd -module "skd_pm" -var "m_reading_valid"
+public_flat_rd -module "skd_pm" -var "m_reading_tag"
+public_flat_rd -module "skd_pm" -var "m_reading_value"
+public_flat_rd -module "skd_pm" -var "m_reading_generation"
+public_flat_rd -module "skd_pm" -var "m_reading_usable"

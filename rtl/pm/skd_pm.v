@@ -23,6 +23,9 @@ module skd_pm (
     input wire [  `SKD_TIME_W-1:0] grid_time,
     input wire [             19:0] interval_us,
     input wire                     program_start,
+    input wire [             15:0] tick_tag,
+    input wire [              7:0] tod_generation,
+    input wire [              1:0] gnss_mode,
 
     // HOST REGISTERS
     input  wire                       s_reg_req,
@@ -38,7 +41,14 @@ module skd_pm (
     input  wire                      s_ls_wr,
     input  wire [`SKD_LS_ADDR_W-1:0] s_ls_addr,
     input  wire [`SKD_LS_DATA_W-1:0] s_ls_wdata,
-    output wire [`SKD_LS_DATA_W-1:0] s_ls_rdata
+    output wire [`SKD_LS_DATA_W-1:0] s_ls_rdata,
+
+    // READING FOR THE FIBER UNIT
+    output wire        m_reading_valid,
+    output wire [15:0] m_reading_tag,
+    output wire [63:0] m_reading_value,
+    output wire [ 7:0] m_reading_generation,
+    output wire        m_reading_usable
 );
 
   // RESET QUALIFIER
@@ -117,32 +127,40 @@ module skd_pm (
 
   // RESULTS AND REGISTERS
   skd_pm_regs u_regs (
-      .clk          (clk),
-      .rst          (rst),
-      .active       (active),
-      .epoch_tick   (epoch_tick),
-      .program_start(program_start),
-      .ag_done      (ag_done),
-      .ag_value     (ag_value),
-      .ag_restart   (ag_restart),
-      .ag_fault     (ag_fault),
-      .et_done      (et_done),
-      .et_value     (et_value),
-      .et_far       (et_far),
-      .ab_done      (ab_done),
-      .ab_first     (ab_first),
-      .ab_step      (ab_step),
-      .ab_value     (ab_value),
-      .b_old        (b_old),
-      .s_reg_req    (s_reg_req),
-      .s_reg_write  (s_reg_write),
-      .s_reg_word   (s_reg_addr[9:2]),
-      .s_reg_ack    (reg_ack),
-      .s_reg_rdata  (s_reg_rdata),
-      .s_reg_err    (s_reg_err),
-      .s_ls_rd      (s_ls_rd),
-      .s_ls_addr    (s_ls_addr),
-      .s_ls_rdata   (s_ls_rdata)
+      .clk                 (clk),
+      .rst                 (rst),
+      .active              (active),
+      .epoch_tick          (epoch_tick),
+      .program_start       (program_start),
+      .tick_tag            (tick_tag),
+      .tod_generation      (tod_generation),
+      .gnss_mode           (gnss_mode),
+      .ag_done             (ag_done),
+      .ag_value            (ag_value),
+      .ag_restart          (ag_restart),
+      .ag_fault            (ag_fault),
+      .et_done             (et_done),
+      .et_value            (et_value),
+      .et_far              (et_far),
+      .ab_done             (ab_done),
+      .ab_first            (ab_first),
+      .ab_step             (ab_step),
+      .ab_value            (ab_value),
+      .b_old               (b_old),
+      .s_reg_req           (s_reg_req),
+      .s_reg_write         (s_reg_write),
+      .s_reg_word          (s_reg_addr[9:2]),
+      .s_reg_ack           (reg_ack),
+      .s_reg_rdata         (s_reg_rdata),
+      .s_reg_err           (s_reg_err),
+      .s_ls_rd             (s_ls_rd),
+      .s_ls_addr           (s_ls_addr),
+      .s_ls_rdata          (s_ls_rdata),
+      .m_reading_valid     (m_reading_valid),
+      .m_reading_tag       (m_reading_tag),
+      .m_reading_value     (m_reading_value),
+      .m_reading_generation(m_reading_generation),
+      .m_reading_usable    (m_reading_usable)
   );
 
 endmodule

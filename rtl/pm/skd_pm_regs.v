@@ -7,8 +7,11 @@ module skd_pm_regs (
     input wire active,
 
     // EPOCH EVENTS
-    input wire epoch_tick,
-    input wire program_start,
+    input wire        epoch_tick,
+    input wire        program_start,
+    input wire [15:0] tick_tag,
+    input wire [ 7:0] tod_generation,
+    input wire [ 1:0] gnss_mode,
 
     // MEASUREMENTS
     input wire        ag_done,
@@ -35,8 +38,17 @@ module skd_pm_regs (
     // MICROPROGRAM LOAD/STORE
     input  wire                      s_ls_rd,
     input  wire [`SKD_LS_ADDR_W-1:0] s_ls_addr,
-    output reg  [`SKD_LS_DATA_W-1:0] s_ls_rdata
+    output reg  [`SKD_LS_DATA_W-1:0] s_ls_rdata,
+
+    // READING FOR THE FIBER UNIT
+    output wire        m_reading_valid,
+    output wire [15:0] m_reading_tag,
+    output wire [63:0] m_reading_value,
+    output wire [ 7:0] m_reading_generation,
+    output wire        m_reading_usable
 );
+
+  localparam [1:0] MODE_TRACK = 2'd0;
 
   // HOST OFFSETS
   localparam [9:0] REG_STATUS = 10'h000;
@@ -160,6 +172,56 @@ module skd_pm_regs (
       pub_count_reg <= pub_count_reg + 8'd1;
     end
   end
+
+  // READING
+  // The epoch's tag and generation are taken at its tick. The reading stays
+  // usable while GNSS tracks and the generation holds, up to and including
+  // the program start that hands it over.
+  reg         reading_valid_reg;
+  reg  [15:0] reading_tag_reg;
+  reg  [63:0] reading_value_reg;
+  reg  [ 7:0] reading_generation_reg;
+  reg         reading_usable_reg;
+  reg  [15:0] epoch_tag_reg;
+  reg  [ 7:0] epoch_generation_reg;
+  reg         epoch_usable_reg;
+
+  wire        epoch_steady = (gnss_mode == MODE_TRACK) & (tod_generation == epoch_generation_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reading_valid_reg      <= 1'b0;
+      reading_tag_reg        <= 16'd0;
+      reading_value_reg      <= 64'd0;
+      reading_generation_reg <= 8'd0;
+      reading_usable_reg     <= 1'b0;
+      epoch_tag_reg          <= 16'd0;
+      epoch_generation_reg   <= 8'd0;
+      epoch_usable_reg       <= 1'b0;
+    end else begin
+      if (tick_take) begin
+        epoch_tag_reg        <= tick_tag;
+        epoch_generation_reg <= tod_generation;
+        epoch_usable_reg     <= (gnss_mode == MODE_TRACK);
+      end else if (!epoch_steady) begin
+        epoch_usable_reg <= 1'b0;
+      end
+
+      reading_valid_reg <= active & program_start & et_valid_reg;
+      if (active && program_start) begin
+        reading_tag_reg        <= epoch_tag_reg;
+        reading_value_reg      <= et_reg;
+        reading_generation_reg <= epoch_generation_reg;
+        reading_usable_reg     <= epoch_usable_reg & epoch_steady;
+      end
+    end
+  end
+
+  assign m_reading_valid      = reading_valid_reg;
+  assign m_reading_tag        = reading_tag_reg;
+  assign m_reading_value      = reading_value_reg;
+  assign m_reading_generation = reading_generation_reg;
+  assign m_reading_usable     = reading_usable_reg;
 
   // COUNTERS
   // A clear and an event in the same cycle leave the counter at one.

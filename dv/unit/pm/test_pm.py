@@ -119,6 +119,13 @@ class PmBench:
         self.ls_pending = {}
         self.ls_results = []
         self.published = 0
+        # Inputs of the reading and its model
+        self.tick_tag = 0
+        self.generation = 0
+        self.mode = 0
+        self.reading_epoch = None  # [tag, generation, usable] since the last tick
+        self.expected_readings = {}  # cycle of m_reading_valid: (tag, value, generation, usable)
+        self.readings = []
 
     async def start(self):
         dut = self.dut
@@ -126,7 +133,8 @@ class PmBench:
         for name in ("s_ref_valid", "s_ref_coarse", "s_ref_offset", "s_ref_time", "s_bedge_valid",
                      "s_bedge_coarse", "s_bedge_fine", "s_bedge_latency", "coarse_count", "epoch_tick",
                      "grid_time", "program_start", "s_reg_req", "s_reg_write", "s_reg_addr", "s_reg_wdata",
-                     "s_ls_rd", "s_ls_wr", "s_ls_addr", "s_ls_wdata"):
+                     "s_ls_rd", "s_ls_wr", "s_ls_addr", "s_ls_wdata", "tick_tag", "tod_generation",
+                     "gnss_mode"):
             getattr(dut, name).value = 0
         dut.interval_us.value = self.interval_us
         dut.rst.value = 1
@@ -145,16 +153,24 @@ class PmBench:
                 self.ls_results.append((self.ls_pending.pop(n), int(dut.s_ls_rdata.value)))
             else:
                 assert int(dut.s_ls_rdata.value) == 0
+            self.check_reading(n)
             dut.rst.value = 0
             dut.coarse_count.value = (self.count_start + n) & MASK32
             for name in ("epoch_tick", "program_start", "s_ref_valid", "s_bedge_valid", "s_ls_rd"):
                 getattr(dut, name).value = 0
-            for event in self.events.pop(n, []):
+            started = self.events.pop(n, [])
+            for event in started:
                 kind = event[0]
                 if kind == "tick":
                     dut.epoch_tick.value = 1
                     dut.grid_time.value = to_time(event[1])
                     self.model.tick()
+                    self.tick_tag = event[2] if len(event) > 2 else (self.tick_tag + 1) & 0xFFFF
+                    self.reading_epoch = [self.tick_tag, self.generation, self.mode == 0] if n >= 1 else None
+                elif kind == "generation":
+                    self.generation = event[1] & 0xFF
+                elif kind == "mode":
+                    self.mode = event[1]
                 elif kind == "ref":
                     _, count, offset, time_error, grid = event
                     dut.s_ref_valid.value = 1
@@ -177,7 +193,35 @@ class PmBench:
                     dut.s_ls_addr.value = event[1]
                     if n >= 1:
                         self.ls_pending[n + 2] = event[1]
+            dut.tick_tag.value = self.tick_tag
+            dut.tod_generation.value = self.generation
+            dut.gnss_mode.value = self.mode
+            self.reading_cycle(n, any(event[0] == "start" for event in started) and n >= 1)
             self.cycle += 1
+
+    # READING
+    def reading_cycle(self, n, start):
+        # Usable needs tracking and an unchanged generation in every cycle
+        # from the tick to the program start, both included.
+        epoch = self.reading_epoch
+        if epoch is not None:
+            epoch[2] = epoch[2] and self.mode == 0 and self.generation == epoch[1]
+        if start and epoch is not None and "x_ag" in self.model.epoch:
+            value = self.model.epoch["e_t"] & MASK64
+            self.expected_readings[n + 1] = (epoch[0], value, epoch[1], int(epoch[2]))
+
+    def check_reading(self, n):
+        dut = self.dut
+        expected = self.expected_readings.pop(n, None)
+        valid = int(dut.m_reading_valid.value)
+        if expected is None:
+            assert valid == 0, f"unexpected reading at cycle {n}"
+            return
+        assert valid == 1, f"no reading at cycle {n}, expected {expected}"
+        got = (int(dut.m_reading_tag.value), int(dut.m_reading_value.value),
+               int(dut.m_reading_generation.value), int(dut.m_reading_usable.value))
+        assert got == expected, f"reading {got} at cycle {n}, expected {expected}"
+        self.readings.append((n,) + got)
 
     async def read_ls(self, addr):
         self.at(self.cycle, ("read", addr))
@@ -226,7 +270,9 @@ class Scenario:
         base = bench.count_start
         tick = self.tick
         interval = bench.interval_cycles
-        bench.at(tick, ("tick", self.grid))
+        if not getattr(self, "explicit_tick", False):
+            bench.at(tick, ("tick", self.grid))
+        self.explicit_tick = False
         if ref:
             edge = int(-(-self.pulse // PERIOD))
             offset = int(edge * PERIOD - self.pulse)
@@ -306,3 +352,55 @@ async def reset_in_traffic(dut):
     scenario2 = Scenario(bench2, b_speed=2000000)
     for index in range(8):
         await scenario2.epoch(f"after {index}")
+
+
+@cocotb.test()
+async def reading_per_epoch(dut):
+    """One reading per epoch with e_T, its tag and generation, and usable cleared by a step or a mode."""
+    start_watchdog(dut.clk, 100000)
+    random.seed(24)
+    bench = await open_bench(dut)
+    scenario = Scenario(bench, b_speed=333333)
+    # (label, events as (offset from the tick, event), reference, expected usable or None for no reading)
+    # Offsets past the program start and beyond 480 fall before the next tick.
+    plan = [
+        ("tracking", [], True, 1),
+        ("step between tick and start", [(200, ("generation", 1))], True, 0),
+        ("step in the start cycle", [(300, ("generation", 2))], True, 0),
+        ("step after the start", [(301, ("generation", 3))], True, 1),
+        ("tracking after a step", [(450, ("mode", 2))], True, 1),
+        ("holdover", [(450, ("mode", 1))], True, 0),
+        ("acquisition at the tick", [(5, ("mode", 0))], True, 0),
+        ("tracking again", [], True, 1),
+        ("lost lock before the start", [(250, ("mode", 2)), (450, ("mode", 0))], True, 0),
+        ("back to tracking", [], True, 1),
+        ("no reference", [], False, None),
+        ("tag wrap", [(0, ("tag", 0xFFFF))], True, 1),
+        ("after the wrap", [(470, ("generation", 9))], True, 1),
+        ("step before the tick", [], True, 1),
+    ]
+    await scenario.epoch("settle")
+    usable = []
+    for label, events, ref, expected in plan:
+        for offset, event in events:
+            if event[0] == "tag":
+                bench.at(scenario.tick + offset, ("tick", scenario.grid, event[1]))
+                continue
+            bench.at(scenario.tick + offset, event)
+        if any(event[0] == "tag" for _, event in events):
+            # The explicit tick above replaces the scenario's own.
+            scenario.explicit_tick = True
+        before = len(bench.readings)
+        await scenario.epoch(label, ref=ref)
+        got = bench.readings[before:]
+        if expected is None:
+            assert not got, f"{label}: reading {got} without e_T"
+        else:
+            assert len(got) == 1, f"{label}: readings {got}"
+            usable.append(got[0][4])
+            assert got[0][4] == expected, f"{label}: usable {got[0][4]}, expected {expected}"
+    generations = [reading[3] for reading in bench.readings]
+    assert generations[-1] == 9, f"generations {generations}"
+    tags = [reading[1] for reading in bench.readings]
+    assert 0xFFFF in tags and 0 in tags, f"tags {tags} did not wrap"
+    assert len(usable) == sum(1 for item in plan if item[3] is not None)
