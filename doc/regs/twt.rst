@@ -64,3 +64,32 @@ offset name         access reset      fields
 RESULT_TAG must be read first. The other result words return the copy that
 its last read took, so the host reads one result set even when a new result
 is published between its reads.
+
+Every access is acknowledged two cycles after its request, and an error
+response has read data zero. A write to a read-only register is ignored
+without an error. CONTROL stores K clamped to 16 and LINK_TIMEOUT stores a
+written 0 as 1, so both read back as they are used. A write of A0_LO is
+held without effect until a write of A0_HI, which marks both halves for the
+next tick. A0_LO and A0_HI read A0 in force, with every calibration update.
+
+A counter cleared in the cycle of one of its events reads as that event
+alone. MARK_UNPAIR can count up to three marks in one cycle. The counters of
+a port keep counting while the port is disabled, but its front end then
+reports no events.
+
+An interrupt event sets its IRQ_STATUS bit whether or not the bit is
+enabled. An event in the cycle in which the host clears its bit leaves the
+bit set. ``fiber_event`` is high for one cycle in the cycle after an event
+of any port whose IRQ_ENABLE bit is set, so the host sees the ``fiber`` bit
+of the interrupt status for each such event and reads IRQ_STATUS of every
+port to find its source. An event of a port is LINK_UP, LINK_DOWN,
+CAL_DONE or CAL_RESTART, each raised in the cycle in which its change takes
+effect.
+
+STATUS bit 2 is high during a sum phase, and bits 15:8 then give the low
+bits of the number of samples summed so far. Bits 31:16 give the tag of the
+port's last issued link mark.
+
+The read of RESULT_TAG takes its copy in the cycle of the request. A
+result published in the same cycle is not in the copy, and a later read of
+RESULT_TAG takes it.

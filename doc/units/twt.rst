@@ -152,6 +152,22 @@ with VALID set only when the link was up before the exchange or came up
 with it. A result published while the link is down forms no calibration
 sample. ACCEPTED counts accepted exchanges.
 
+The link rules are applied when the engine publishes the exchange, in the
+order in which the engine finishes exchanges. The port remembers the tag
+and RTT of its last accepted exchange. Both RTTs are the saturated values,
+and their difference is taken exactly. The memory is cleared when the link
+goes down, so the first exchange after a timeout or a disable can never
+bring the link up on its own.
+
+The timeout counts epoch ticks since the last accepted exchange. An
+accepted exchange sets the count to zero, also when a tick falls in the
+same cycle, and every other tick adds one. The link goes down in the cycle
+after the tick at which the count reaches LINK_TIMEOUT_p. A late reply of
+exchange n that pairs with the receive mark of exchange n + 1 therefore
+gives a long RTT. While the link is down it is published with VALID clear.
+It cannot bring the link up, because reply n + 1 then finds no mark and the
+next accepted exchange has tag n + 2. While the link is up it is an outlier.
+
 Last result and the master frame
 --------------------------------
 
@@ -170,7 +186,12 @@ The master frame of every exchange carries the last result published
 before its mark, so the result of exchange n is in the frame of exchange
 n + 1 when the engine finishes it within 200 cycles of its decision and the
 decision comes before the next mark. Before the first result the frame
-carries tag 0, flags 0 and zero values.
+carries tag 0, flags 0 and zero values. The last result is kept through a
+disable and cleared only by reset.
+
+The status byte of the master frame is formed from ``gnss_mode`` (bit 0
+when it is 0, tracking, and bit 1 when it is 2, holdover), CALIBRATED
+(bit 2) and the link state (bit 3), all in the cycle of the mark.
 
 Asymmetry calibration
 ---------------------
@@ -208,6 +229,48 @@ keeps its value until the next sum phase loads it, and CALIBRATED stays set.
 Clearing CAL_p stops sampling and freezes A0_p. A host write of A0_p takes
 effect at the next tick, as the other shadowed settings do.
 
+The parts arrive as follows:
+
+- our reading in the cycle of ``s_reading_valid``, to every enabled port;
+- the station's reading at the pairing decision of every reply that passed
+  checks 1 and 2, whether or not it became an exchange, when its reading
+  flag (rflags bit 0) is set. Its usable flag is bit 0 of the reply's
+  status byte, and its tag, generation and value are rtag, rgen and gs;
+- the exchange part when its result is published with VALID set and SAT
+  clear. An exchange published with SAT set gives no part. Its tag is the
+  exchange's tag.
+
+So the station's reading of a reply always arrives before the exchange
+part of the same reply. Parts of one port that arrive in the same cycle are
+taken in the order exchange, station reading, our reading. A part replaces
+an earlier part of the same kind and tag. A slot forms at most one sample,
+and a part that finds its slot's sample formed, with the same tag, is
+ignored. The sample is formed exactly, so g_s - g_m and the factor 2 never
+overflow, and the range check is made on the exact value.
+
+A sample is formed only while ENABLE and CAL are both set, and it is
+counted in SAMPLES when it is formed, rejected or not. The range check
+applies in both phases, and a sample rejected by range takes no part in
+the sum and neither breaks nor extends a run of gate rejections. The
+following rules complete the two phases:
+
+- The sum phase begins when ENABLE and CAL become both set, and at a
+  restart. K is the CONTROL value of that cycle, and it holds for the sum
+  phase and for every update that follows it, until the next sum phase.
+- The sum is exact (it stays below 2^63). The load takes the floor of
+  sum / 2^K, so at K = 0 the first sample is loaded unchanged.
+- The difference s - A0_p of the gate and the update is exact. A run of
+  gate rejections is ended by a sample that passes the gate.
+- Clearing CAL or ENABLE ends a sum phase in progress without a load.
+  CALIBRATED is cleared only by reset. A0_p is kept through a disable.
+- A host-written A0_p is loaded at the tick. An update that is in progress
+  at that tick finishes first, and the written value then replaces its
+  result. A sum phase in progress goes on, and its load replaces the
+  written value.
+
+An exchange uses the A0_p in force at its decision, including every update
+that finished before it.
+
 Settings
 --------
 
@@ -218,11 +281,21 @@ decision, and a sample the GNSS_BIAS_p in force when its last part arrives.
 WIN_BEFORE_p, WIN_AFTER_p, RTT_GATE_p, CAL_GATE_p and LINK_TIMEOUT_p take
 effect at once.
 
+A shadowed value written before the cycle of an epoch tick is in force from
+the cycle after it. A write in the cycle of a tick waits for the next tick.
+``link_phase`` carries the written PHASE_p at once, because ``skd_tod``
+samples it at the tick, so the marks of the next tick use it. The register
+reads the value in force. ``link_enable`` carries CONTROL.ENABLE in the same
+way.
+
 Disabling a port stops its marks from the next tick, lets a frame in
 progress finish, invalidates its outstanding table, empties its queues and
-calibration slots, and takes the link down. A disabled port ignores
-received bytes and receive marks without counting them. Reset clears every
-port, and no byte, frame or mark leaves while ``rst`` is high.
+calibration slots, and takes the link down. A disable takes effect in the
+cycle after the write of CONTROL. It also ends a sum phase, and a result of
+the port that the engine finishes while the port is disabled is dropped
+without a count. A disabled port ignores received bytes and receive marks
+without counting them. Reset clears every port, and no byte, frame or mark
+leaves while ``rst`` is high.
 
 Engine
 ------
@@ -231,6 +304,24 @@ One engine serves all ports. Exchanges go ahead of calibration samples, and
 the result of every exchange is published within 200 cycles of its pairing
 decision, also when every port decides in the same cycle. The engine is
 pipelined with one 32-bit add or one 16 x 16 multiply per stage.
+
+The engine issues at most one job per cycle. Each port has a queue of two
+decided exchanges, which takes the R_p and A0_p of the decision cycle with
+them. The engine issues a waiting exchange whenever there is one, taking the
+ports in turn from the one after the port it served last. A calibration
+sample is issued only in a cycle with no exchange waiting, also in turn, and
+only when no earlier sample of the same port is still in the engine or in
+its update. An exchange is published 20 cycles after it is issued, and a
+sample reaches its port's calibration 8 cycles after it is issued. With
+every port deciding in one cycle, the last exchange is published 24 cycles
+after the decision.
+
+The rounding and saturation of the arithmetic are those of "Numbers". Each
+sum is formed from operands that are already saturated: RTT = sat(fwd + rev),
+DIFF = sat(fwd - rev), A = sat(A0_p + PROD). The halves of theta and d_ms
+are taken from the exact values of DIFF - A and RTT + A, which are not
+saturated, and neither is X(e) = DIFF - PROD. PROD is formed from the
+saturated RTT.
 
 Ports
 -----
