@@ -28,6 +28,9 @@ module skd_twt_engine #(
     input  wire [ `SKD_DIFF_W*N_FIB-1:0] s_sample_ours,
     input  wire [          32*N_FIB-1:0] s_sample_bias,
 
+    // RTT OF THE EXCHANGE THREE CYCLES AHEAD OF ITS RESULT
+    output wire [`SKD_DIFF_W-1:0]  m_check_rtt,
+
     // EXCHANGE RESULTS
     output wire                    m_exchange_valid,
     output wire [ `SKD_FIB_W-1:0]  m_exchange_port,
@@ -341,6 +344,15 @@ module skd_twt_engine #(
   );
 
   wire saturated_14 = saturated_14_in | ~product_formed;
+
+  skd_twt_engine_delay #(
+      .WIDTH(DIFF_W),
+      .DEPTH(2)
+  ) u_check_rtt (
+      .clk(clk),
+      .in (rtt_14),
+      .out(m_check_rtt)
+  );
 
   // A AND X (stage 17 and 16)
   wire [DIFF_W-1:0] asymmetry;
