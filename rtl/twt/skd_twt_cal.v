@@ -50,7 +50,7 @@ module skd_twt_cal (
     output reg  [`SKD_DIFF_W-1:0] a0,
     output reg                    calibrated,
     output wire                   sum_phase,
-    output reg  [           16:0] sum_count,
+    output wire [            7:0] sum_count,     // low bits
     output wire                   part_overflow,
 
     // EVENTS
@@ -121,13 +121,17 @@ module skd_twt_cal (
   assign m_sample_valid = request_valid & (state_reg == STATE_IDLE);
 
   // PHASE
-  reg [1:0] phase_reg;
-  reg       sampling_reg;
-  reg [4:0] k_reg;
-  reg [3:0] reject_run_reg;
+  reg  [ 1:0] phase_reg;
+  reg         sampling_reg;
+  reg  [ 4:0] k_reg;
+  reg  [ 3:0] reject_run_reg;
 
-  wire      start = sampling & ~sampling_reg;
-  wire      restart;
+  reg  [16:0] sum_count_reg;
+
+  wire        start = sampling & ~sampling_reg;
+
+  assign sum_count = sum_count_reg[7:0];
+  wire restart;
 
   assign sum_phase = (phase_reg == PHASE_SUM);
 
@@ -149,7 +153,7 @@ module skd_twt_cal (
   /* verilator lint_on UNUSEDSIGNAL */
   wire gate_out = diff_negative ? !((diff_high_reg == -34'sd1) && negative_margin[32]) :
       ((diff_high_reg != 34'sd0) || (diff_low_reg > cal_gate));
-  wire [16:0] count_next = sum_count + 17'd1;
+  wire [16:0] count_next = sum_count_reg + 17'd1;
   wire [16:0] count_full = 17'd1 << k_reg;
 
   assign restart = (state_reg == STATE_GATE) && (phase_reg == PHASE_UPDATE) && gate_out &&
@@ -165,7 +169,7 @@ module skd_twt_cal (
       sampling_reg <= 1'b0;
       k_reg <= 5'd0;
       reject_run_reg <= 4'd0;
-      sum_count <= 17'd0;
+      sum_count_reg <= 17'd0;
       calibrated <= 1'b0;
       host_pending_reg <= 1'b0;
       reject_event <= 1'b0;
@@ -183,7 +187,7 @@ module skd_twt_cal (
       end else if (start || restart) begin
         phase_reg <= PHASE_SUM;
         k_reg <= (k_setting > K_MAX) ? K_MAX : k_setting;
-        sum_count <= 17'd0;
+        sum_count_reg <= 17'd0;
         reject_run_reg <= 4'd0;
       end
 
@@ -219,7 +223,7 @@ module skd_twt_cal (
         end
         STATE_SUM_HIGH: begin
           if (phase_reg == PHASE_SUM && !start) begin
-            sum_count <= count_next;
+            sum_count_reg <= count_next;
           end
           state_reg <= (count_next == count_full) ? STATE_LOAD : STATE_IDLE;
         end
@@ -242,7 +246,7 @@ module skd_twt_cal (
           if (phase_reg != PHASE_UPDATE || !sampling) begin
             state_reg <= STATE_IDLE;
           end else if (gate_out) begin
-            reject_event <= 1'b1;
+            reject_event  <= 1'b1;
             restart_event <= restart;
             if (!restart) begin
               reject_run_reg <= reject_run_reg + 4'd1;
@@ -282,8 +286,13 @@ module skd_twt_cal (
       default:        low_reg <= low_reg;
     endcase
     if (state_reg == STATE_DIFF_HIGH) begin
-      diff_high_reg <= $signed({{2{sample_reg[63]}}, sample_reg[63:32]}) - $signed({{2{a0[63]}}, a0[63:32]}) -
-          $signed({33'd0, low_reg[32]});
+      diff_high_reg <= $signed(
+          {{2{sample_reg[63]}}, sample_reg[63:32]}
+      ) - $signed(
+          {{2{a0[63]}}, a0[63:32]}
+      ) - $signed(
+          {33'd0, low_reg[32]}
+      );
       diff_low_reg <= low_reg[31:0];
     end
     if (state_reg == STATE_STEP) begin

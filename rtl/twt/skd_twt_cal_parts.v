@@ -2,10 +2,10 @@
 `include "skd_defines.vh"
 
 module skd_twt_cal_parts (
-    input wire clk,
-    input wire rst,
-    input wire enable,
-    input wire sampling,               // ENABLE and CAL
+    input wire        clk,
+    input wire        rst,
+    input wire        enable,
+    input wire        sampling,  // ENABLE and CAL
     input wire [31:0] gnss_bias,
 
     // EXCHANGE PART
@@ -60,13 +60,28 @@ module skd_twt_cal_parts (
   wire [2:0] arriving = {s_reading_valid, s_station_valid, s_exchange_valid} & {3{enable}};
 
   assign arrival[0] = {
-    KIND_EXCHANGE, s_exchange_tag, s_exchange_x, s_exchange_generation, s_exchange_station_generation, 1'b1
+    KIND_EXCHANGE,
+    s_exchange_tag,
+    s_exchange_x,
+    s_exchange_generation,
+    s_exchange_station_generation,
+    1'b1
   };
   assign arrival[1] = {
-    KIND_STATION, s_station_tag, s_station_value, s_station_generation, {GEN_W{1'b0}}, s_station_usable
+    KIND_STATION,
+    s_station_tag,
+    s_station_value,
+    s_station_generation,
+    {GEN_W{1'b0}},
+    s_station_usable
   };
   assign arrival[2] = {
-    KIND_READING, s_reading_tag, s_reading_value, s_reading_generation, {GEN_W{1'b0}}, s_reading_usable
+    KIND_READING,
+    s_reading_tag,
+    s_reading_value,
+    s_reading_generation,
+    {GEN_W{1'b0}},
+    s_reading_usable
   };
 
   reg [PART_W-1:0] queue_reg[0:QUEUE_DEPTH-1];

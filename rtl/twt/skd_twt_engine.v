@@ -8,45 +8,45 @@ module skd_twt_engine #(
     input wire rst,
 
     // DECIDED EXCHANGES
-    input  wire [              N_FIB-1:0] s_exchange_valid,
-    input  wire [   `SKD_TAG_W*N_FIB-1:0] s_exchange_tag,
-    input  wire [  `SKD_TIME_W*N_FIB-1:0] s_exchange_t1,
-    input  wire [  `SKD_TIME_W*N_FIB-1:0] s_exchange_t2,
-    input  wire [  `SKD_TIME_W*N_FIB-1:0] s_exchange_t3,
-    input  wire [  `SKD_TIME_W*N_FIB-1:0] s_exchange_t4,
-    input  wire [   `SKD_GEN_W*N_FIB-1:0] s_exchange_generation,
-    input  wire [   `SKD_GEN_W*N_FIB-1:0] s_exchange_station_generation,
-    input  wire [           32*N_FIB-1:0] s_exchange_ratio,
-    input  wire [  `SKD_DIFF_W*N_FIB-1:0] s_exchange_a0,
-    output wire [              N_FIB-1:0] s_exchange_ready,
+    input  wire [            N_FIB-1:0] s_exchange_valid,
+    input  wire [ `SKD_TAG_W*N_FIB-1:0] s_exchange_tag,
+    input  wire [`SKD_TIME_W*N_FIB-1:0] s_exchange_t1,
+    input  wire [`SKD_TIME_W*N_FIB-1:0] s_exchange_t2,
+    input  wire [`SKD_TIME_W*N_FIB-1:0] s_exchange_t3,
+    input  wire [`SKD_TIME_W*N_FIB-1:0] s_exchange_t4,
+    input  wire [ `SKD_GEN_W*N_FIB-1:0] s_exchange_generation,
+    input  wire [ `SKD_GEN_W*N_FIB-1:0] s_exchange_station_generation,
+    input  wire [         32*N_FIB-1:0] s_exchange_ratio,
+    input  wire [`SKD_DIFF_W*N_FIB-1:0] s_exchange_a0,
+    output wire [            N_FIB-1:0] s_exchange_ready,
 
     // CALIBRATION SAMPLES
-    input  wire [             N_FIB-1:0] s_sample_valid,
-    output wire [             N_FIB-1:0] s_sample_ready,
-    input  wire [ `SKD_DIFF_W*N_FIB-1:0] s_sample_exchange,
-    input  wire [ `SKD_DIFF_W*N_FIB-1:0] s_sample_station,
-    input  wire [ `SKD_DIFF_W*N_FIB-1:0] s_sample_ours,
-    input  wire [          32*N_FIB-1:0] s_sample_bias,
+    input  wire [            N_FIB-1:0] s_sample_valid,
+    output wire [            N_FIB-1:0] s_sample_ready,
+    input  wire [`SKD_DIFF_W*N_FIB-1:0] s_sample_exchange,
+    input  wire [`SKD_DIFF_W*N_FIB-1:0] s_sample_station,
+    input  wire [`SKD_DIFF_W*N_FIB-1:0] s_sample_ours,
+    input  wire [         32*N_FIB-1:0] s_sample_bias,
 
     // RTT OF THE EXCHANGE THREE CYCLES AHEAD OF ITS RESULT
-    output wire [`SKD_DIFF_W-1:0]  m_check_rtt,
+    output wire [`SKD_DIFF_W-1:0] m_check_rtt,
 
     // EXCHANGE RESULTS
-    output wire                    m_exchange_valid,
-    output wire [ `SKD_FIB_W-1:0]  m_exchange_port,
-    output wire [ `SKD_TAG_W-1:0]  m_exchange_tag,
-    output wire [ `SKD_GEN_W-1:0]  m_exchange_generation,
-    output wire [ `SKD_GEN_W-1:0]  m_exchange_station_generation,
-    output wire [`SKD_DIFF_W-1:0]  m_exchange_theta,
-    output wire [`SKD_DIFF_W-1:0]  m_exchange_d_ms,
-    output wire [`SKD_DIFF_W-1:0]  m_exchange_rtt,
-    output wire [`SKD_DIFF_W-1:0]  m_exchange_asymmetry,
-    output wire [`SKD_DIFF_W-1:0]  m_exchange_x,
-    output wire                    m_exchange_saturated,
+    output wire                   m_exchange_valid,
+    output wire [ `SKD_FIB_W-1:0] m_exchange_port,
+    output wire [ `SKD_TAG_W-1:0] m_exchange_tag,
+    output wire [ `SKD_GEN_W-1:0] m_exchange_generation,
+    output wire [ `SKD_GEN_W-1:0] m_exchange_station_generation,
+    output wire [`SKD_DIFF_W-1:0] m_exchange_theta,
+    output wire [`SKD_DIFF_W-1:0] m_exchange_d_ms,
+    output wire [`SKD_DIFF_W-1:0] m_exchange_rtt,
+    output wire [`SKD_DIFF_W-1:0] m_exchange_asymmetry,
+    output wire [`SKD_DIFF_W-1:0] m_exchange_x,
+    output wire                   m_exchange_saturated,
 
     // SAMPLE RESULTS
     output wire                   m_sample_valid,
-    output wire [`SKD_FIB_W-1:0]  m_sample_port,
+    output wire [ `SKD_FIB_W-1:0] m_sample_port,
     output wire [`SKD_DIFF_W-1:0] m_sample_value,
     output wire                   m_sample_out_of_range
 );
@@ -66,7 +66,7 @@ module skd_twt_engine #(
 
   // EXCHANGE QUEUES
   wire [N_FIB-1:0] queue_valid;
-  wire [JOB_W-1:0] queue_data[0:N_FIB-1];
+  wire [JOB_W-1:0] queue_data  [0:N_FIB-1];
   reg  [N_FIB-1:0] queue_pop;
 
   genvar p;
@@ -109,7 +109,7 @@ module skd_twt_engine #(
   // decision has finished before the next one arrives.
   reg [FIB_W-1:0] last_exchange_reg;
   reg [FIB_W-1:0] last_sample_reg;
-  reg [      1:0] gap_reg          [0:N_FIB-1];
+  reg [      1:0] gap_reg           [0:N_FIB-1];
   reg [N_FIB-1:0] exchange_open;
   reg             pick_exchange;
   reg             pick_sample;
@@ -149,10 +149,10 @@ module skd_twt_engine #(
     pick_exchange = exchange_choice[FIB_W];
     pick_sample = ~exchange_choice[FIB_W] & sample_choice[FIB_W];
     pick_port = pick_exchange ? exchange_choice[FIB_W-1:0] : sample_choice[FIB_W-1:0];
-    queue_pop = {N_FIB{1'b0}};
-    sample_take = {N_FIB{1'b0}};
-    queue_pop[pick_port] = pick_exchange;
-    sample_take[pick_port] = pick_sample;
+    for (k = 0; k < N_FIB; k = k + 1) begin
+      queue_pop[k]   = pick_exchange && (pick_port == k[FIB_W-1:0]);
+      sample_take[k] = pick_sample && (pick_port == k[FIB_W-1:0]);
+    end
   end
 
   assign s_sample_ready = sample_take;
@@ -160,7 +160,7 @@ module skd_twt_engine #(
   always @(posedge clk) begin
     if (rst) begin
       last_exchange_reg <= LAST_PORT;
-      last_sample_reg <= LAST_PORT;
+      last_sample_reg   <= LAST_PORT;
       for (k = 0; k < N_FIB; k = k + 1) begin
         gap_reg[k] <= 2'd0;
       end
@@ -182,25 +182,29 @@ module skd_twt_engine #(
   end
 
   // ISSUE REGISTER
-  reg              exchange_issue_reg;
-  reg              sample_issue_reg;
-  reg  [FIB_W-1:0] issue_port_reg;
-  reg  [JOB_W-1:0] job_reg;
-  reg  [DIFF_W-1:0] sample_exchange_reg;
-  reg  [DIFF_W-1:0] sample_station_reg;
-  reg  [DIFF_W-1:0] sample_ours_reg;
-  reg  [      31:0] sample_bias_reg;
+  localparam INDEX_W = (N_FIB > 1) ? $clog2(N_FIB) : 1;
+
+  wire [INDEX_W-1:0] pick_index = pick_port[INDEX_W-1:0];
+
+  reg                exchange_issue_reg;
+  reg                sample_issue_reg;
+  reg  [  FIB_W-1:0] issue_port_reg;
+  reg  [  JOB_W-1:0] job_reg;
+  reg  [ DIFF_W-1:0] sample_exchange_reg;
+  reg  [ DIFF_W-1:0] sample_station_reg;
+  reg  [ DIFF_W-1:0] sample_ours_reg;
+  reg  [       31:0] sample_bias_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       exchange_issue_reg <= 1'b0;
-      sample_issue_reg <= 1'b0;
+      sample_issue_reg   <= 1'b0;
     end else begin
       exchange_issue_reg <= pick_exchange;
-      sample_issue_reg <= pick_sample;
+      sample_issue_reg   <= pick_sample;
     end
     issue_port_reg <= pick_port;
-    job_reg <= queue_data[pick_port];
+    job_reg <= queue_data[pick_index];
     sample_exchange_reg <= s_sample_exchange[pick_port*DIFF_W+:DIFF_W];
     sample_station_reg <= s_sample_station[pick_port*DIFF_W+:DIFF_W];
     sample_ours_reg <= s_sample_ours[pick_port*DIFF_W+:DIFF_W];
@@ -227,10 +231,10 @@ module skd_twt_engine #(
   always @(posedge clk) begin
     if (rst) begin
       exchange_stage_reg <= {EXCHANGE_STAGES{1'b0}};
-      sample_stage_reg <= {SAMPLE_STAGES{1'b0}};
+      sample_stage_reg   <= {SAMPLE_STAGES{1'b0}};
     end else begin
       exchange_stage_reg <= {exchange_stage_reg[EXCHANGE_STAGES-1:1], exchange_issue_reg};
-      sample_stage_reg <= {sample_stage_reg[SAMPLE_STAGES-1:1], sample_issue_reg};
+      sample_stage_reg   <= {sample_stage_reg[SAMPLE_STAGES-1:1], sample_issue_reg};
     end
   end
 
@@ -296,10 +300,10 @@ module skd_twt_engine #(
       .out(pair_saturated)
   );
 
-  wire saturated_9 = pair_saturated | rtt_saturated | difference_saturated;
+  wire              saturated_9 = pair_saturated | rtt_saturated | difference_saturated;
 
   // PROD (stage 14)
-  wire [31:0] ratio_9;
+  wire [      31:0] ratio_9;
   wire [DIFF_W-1:0] product;
   wire              product_formed;
 

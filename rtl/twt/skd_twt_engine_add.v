@@ -7,8 +7,8 @@ module skd_twt_engine_add #(
     input  wire                   clk,
     input  wire [`SKD_DIFF_W-1:0] a,
     input  wire [`SKD_DIFF_W-1:0] b,
-    output wire [`SKD_DIFF_W:0]   exact,      // after two stages
-    output reg  [`SKD_DIFF_W-1:0] sum,        // after three stages
+    output wire [  `SKD_DIFF_W:0] exact,     // after two stages
+    output reg  [`SKD_DIFF_W-1:0] sum,       // after three stages
     output reg                    saturated
 );
 
@@ -35,8 +35,8 @@ module skd_twt_engine_add #(
   wire signed [33:0] high_b = $signed({{2{high_b_reg[31]}}, high_b_reg});
   wire signed [33:0] carry = $signed({33'd0, low_reg[32]});
 
-  reg signed [33:0] high_reg;
-  reg        [31:0] low_word_reg;
+  reg signed  [33:0] high_reg;
+  reg         [31:0] low_word_reg;
 
   always @(posedge clk) begin
     if (SUBTRACT) begin

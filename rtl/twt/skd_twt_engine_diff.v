@@ -2,11 +2,11 @@
 `include "skd_defines.vh"
 
 module skd_twt_engine_diff (
-    input  wire                     clk,
-    input  wire [`SKD_TIME_W-1:0]   time_a,
-    input  wire [`SKD_TIME_W-1:0]   time_b,
-    output reg  [`SKD_DIFF_W-1:0]   diff,
-    output reg                      saturated
+    input  wire                   clk,
+    input  wire [`SKD_TIME_W-1:0] time_a,
+    input  wire [`SKD_TIME_W-1:0] time_b,
+    output reg  [`SKD_DIFF_W-1:0] diff,
+    output reg                    saturated
 );
 
   localparam NF_W = `SKD_NS_W + `SKD_FRAC_W;  // ns and fraction as one count
@@ -45,23 +45,27 @@ module skd_twt_engine_diff (
   reg [NF_W:0] nf_diff_reg;
 
   always @(posedge clk) begin
-    sec_diff_reg <= {sec_high_a_reg - sec_high_b_reg - {{(SEC_HIGH_W - 1) {1'b0}}, sec_low_reg[32]},
-                     sec_low_reg[31:0]};
-    nf_diff_reg <= {{1'b0, nf_high_a_reg} - {1'b0, nf_high_b_reg} - {{NF_HIGH_W{1'b0}}, nf_low_reg[32]},
-                    nf_low_reg[31:0]};
+    sec_diff_reg <= {
+      sec_high_a_reg - sec_high_b_reg - {{(SEC_HIGH_W - 1) {1'b0}}, sec_low_reg[32]},
+      sec_low_reg[31:0]
+    };
+    nf_diff_reg <= {
+      {1'b0, nf_high_a_reg} - {1'b0, nf_high_b_reg} - {{NF_HIGH_W{1'b0}}, nf_low_reg[32]},
+      nf_low_reg[31:0]
+    };
   end
 
   // SECONDS TIMES 10^9
   // Seconds beyond +/-2^16 saturate whatever the rest, so only 17 bits are
   // multiplied, by the two halves of 10^9.
-  wire far = ~(&sec_diff_reg[`SKD_SEC_W-1:16]) & (|sec_diff_reg[`SKD_SEC_W-1:16]);
-  wire signed [16:0] sec_short = sec_diff_reg[16:0];
+  wire                 far = ~(&sec_diff_reg[`SKD_SEC_W-1:16]) & (|sec_diff_reg[`SKD_SEC_W-1:16]);
+  wire signed [  16:0] sec_short = sec_diff_reg[16:0];
 
-  reg               far_reg;
-  reg               far_negative_reg;
-  reg signed [33:0] product_low_reg;
-  reg signed [33:0] product_high_reg;
-  reg        [NF_W:0] nf_product_reg;
+  reg                  far_reg;
+  reg                  far_negative_reg;
+  reg signed  [  33:0] product_low_reg;
+  reg signed  [  33:0] product_high_reg;
+  reg         [NF_W:0] nf_product_reg;
 
   always @(posedge clk) begin
     far_reg <= far;
@@ -73,12 +77,12 @@ module skd_twt_engine_diff (
 
   // LOW WORD OF THE SUM
   // value = product_high x 2^32 + product_low x 2^16 + nf
-  reg        [32:0] low_reg;
-  reg signed [17:0] product_low_high_reg;
-  reg signed [33:0] product_high_hold_reg;
+  reg        [       32:0] low_reg;
+  reg signed [       17:0] product_low_high_reg;
+  reg signed [       33:0] product_high_hold_reg;
   reg signed [NF_HIGH_W:0] nf_high_reg;
-  reg               far_hold_reg;
-  reg               far_negative_hold_reg;
+  reg                      far_hold_reg;
+  reg                      far_negative_hold_reg;
 
   always @(posedge clk) begin
     low_reg <= {1'b0, product_low_reg[15:0], 16'd0} + {1'b0, nf_product_reg[31:0]};
@@ -96,8 +100,13 @@ module skd_twt_engine_diff (
   reg               far_negative_last_reg;
 
   always @(posedge clk) begin
-    high_reg <= product_high_hold_reg + $signed({{16{product_low_high_reg[17]}}, product_low_high_reg}) +
-        $signed({{(33 - NF_HIGH_W) {nf_high_reg[NF_HIGH_W]}}, nf_high_reg}) + $signed({33'd0, low_reg[32]});
+    high_reg <= product_high_hold_reg + $signed(
+        {{16{product_low_high_reg[17]}}, product_low_high_reg}
+    ) + $signed(
+        {{(33 - NF_HIGH_W) {nf_high_reg[NF_HIGH_W]}}, nf_high_reg}
+    ) + $signed(
+        {33'd0, low_reg[32]}
+    );
     low_word_reg <= low_reg[31:0];
     far_last_reg <= far_hold_reg;
     far_negative_last_reg <= far_negative_hold_reg;

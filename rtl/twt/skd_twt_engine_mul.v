@@ -29,15 +29,15 @@ module skd_twt_engine_mul (
   reg signed [33:0] high_0_reg;
   reg signed [33:0] high_1_reg;
   reg signed [33:0] high_2_reg;
-  reg               short_1_reg;
+  reg short_1_reg;
 
   always @(posedge clk) begin
-    low_0_reg <= ratio_low * rtt_0;
-    low_1_reg <= ratio_low * rtt_1;
-    low_2_reg <= ratio_low * rtt_2;
-    high_0_reg <= ratio_high * rtt_0;
-    high_1_reg <= ratio_high * rtt_1;
-    high_2_reg <= ratio_high * rtt_2;
+    low_0_reg   <= ratio_low * rtt_0;
+    low_1_reg   <= ratio_low * rtt_1;
+    low_2_reg   <= ratio_low * rtt_2;
+    high_0_reg  <= ratio_high * rtt_0;
+    high_1_reg  <= ratio_high * rtt_1;
+    high_2_reg  <= ratio_high * rtt_2;
     short_1_reg <= rtt_short;
   end
 
@@ -49,11 +49,11 @@ module skd_twt_engine_mul (
   reg               short_2_reg;
 
   always @(posedge clk) begin
-    column_0_reg <= low_0_reg[31:0];
+    column_0_reg  <= low_0_reg[31:0];
     column_16_reg <= low_1_reg + high_0_reg;
     column_32_reg <= low_2_reg + high_1_reg;
     column_48_reg <= high_2_reg;
-    short_2_reg <= short_1_reg;
+    short_2_reg   <= short_1_reg;
   end
 
   // BITS 31:0
@@ -81,10 +81,17 @@ module skd_twt_engine_mul (
   reg               short_4_reg;
 
   always @(posedge clk) begin
-    word_1_reg <= $signed({{19{column_16_high_reg[18]}}, column_16_high_reg}) +
-        $signed({{3{column_32_hold_reg[34]}}, column_32_hold_reg}) +
-        $signed({6'd0, column_48_hold_reg[15:0], 16'd0}) + $signed({37'd0, word_0_reg[32]}) +
-        $signed({30'd0, HALF_BIT});
+    word_1_reg <= $signed(
+        {{19{column_16_high_reg[18]}}, column_16_high_reg}
+    ) + $signed(
+        {{3{column_32_hold_reg[34]}}, column_32_hold_reg}
+    ) + $signed(
+        {6'd0, column_48_hold_reg[15:0], 16'd0}
+    ) + $signed(
+        {37'd0, word_0_reg[32]}
+    ) + $signed(
+        {30'd0, HALF_BIT}
+    );
     column_48_high_reg <= column_48_hold_reg[33:16];
     short_4_reg <= short_3_reg;
   end
@@ -103,6 +110,6 @@ module skd_twt_engine_mul (
   end
 
   assign product = short_5_reg ? {{24{word_2_reg[15]}}, word_2_reg[15:0], word_1_top_reg} : 64'd0;
-  assign formed = short_5_reg;
+  assign formed  = short_5_reg;
 
 endmodule

@@ -12,7 +12,7 @@ module skd_twt_engine_sample (
 );
 
   // OFFSET, LOW WORD
-  wire [31:0] bias_high = {32{bias[31]}};
+  wire       [31:0] bias_high = {32{bias[31]}};
 
   reg signed [34:0] offset_low_reg;
   reg        [31:0] station_high_reg;
@@ -21,8 +21,13 @@ module skd_twt_engine_sample (
   reg        [63:0] exchange_1_reg;
 
   always @(posedge clk) begin
-    offset_low_reg <= $signed({3'b000, station[31:0]}) - $signed({3'b000, ours[31:0]}) -
-        $signed({3'b000, bias});
+    offset_low_reg <= $signed(
+        {3'b000, station[31:0]}
+    ) - $signed(
+        {3'b000, ours[31:0]}
+    ) - $signed(
+        {3'b000, bias}
+    );
     station_high_reg <= station[63:32];
     ours_high_reg <= ours[63:32];
     bias_high_reg <= bias_high;
@@ -36,17 +41,23 @@ module skd_twt_engine_sample (
   reg        [63:0] exchange_2_reg;
 
   always @(posedge clk) begin
-    offset_high_reg <= $signed({{2{station_high_reg[31]}}, station_high_reg}) -
-        $signed({{2{ours_high_reg[31]}}, ours_high_reg}) - $signed({{2{bias_high_reg[31]}}, bias_high_reg}) +
-        $signed({{31{offset_low_reg[34]}}, offset_low_reg[34:32]});
+    offset_high_reg <= $signed(
+        {{2{station_high_reg[31]}}, station_high_reg}
+    ) - $signed(
+        {{2{ours_high_reg[31]}}, ours_high_reg}
+    ) - $signed(
+        {{2{bias_high_reg[31]}}, bias_high_reg}
+    ) + $signed(
+        {{31{offset_low_reg[34]}}, offset_low_reg[34:32]}
+    );
     offset_word_reg <= offset_low_reg[31:0];
     exchange_2_reg <= exchange_1_reg;
   end
 
   // SAMPLE, LOW WORD
   // The offset is doubled by a shift, so the sample needs 68 bits.
-  wire [65:0] offset = {offset_high_reg, offset_word_reg};
-  wire [66:0] twice = {offset, 1'b0};
+  wire       [65:0] offset = {offset_high_reg, offset_word_reg};
+  wire       [66:0] twice = {offset, 1'b0};
 
   reg        [32:0] sample_low_reg;
   reg signed [35:0] twice_high_reg;
@@ -63,8 +74,11 @@ module skd_twt_engine_sample (
   reg        [31:0] sample_word_reg;
 
   always @(posedge clk) begin
-    sample_high_reg <= $signed({{4{exchange_high_reg[31]}}, exchange_high_reg}) - twice_high_reg -
-        $signed({35'd0, sample_low_reg[32]});
+    sample_high_reg <= $signed(
+        {{4{exchange_high_reg[31]}}, exchange_high_reg}
+    ) - twice_high_reg - $signed(
+        {35'd0, sample_low_reg[32]}
+    );
     sample_word_reg <= sample_low_reg[31:0];
   end
 

@@ -28,20 +28,20 @@ module skd_twt_link (
     input wire                   s_result_saturated,
 
     // LAST RESULT
-    output reg                    link_up,
-    output reg [ `SKD_TAG_W-1:0]  result_tag,
-    output reg [             2:0] result_flags,
-    output reg [`SKD_DIFF_W-1:0]  result_theta,
-    output reg [`SKD_DIFF_W-1:0]  result_d_ms,
-    output reg [`SKD_DIFF_W-1:0]  result_rtt,
-    output reg [`SKD_DIFF_W-1:0]  result_asymmetry,
+    output reg                   link_up,
+    output reg [ `SKD_TAG_W-1:0] result_tag,
+    output reg [            2:0] result_flags,
+    output reg [`SKD_DIFF_W-1:0] result_theta,
+    output reg [`SKD_DIFF_W-1:0] result_d_ms,
+    output reg [`SKD_DIFF_W-1:0] result_rtt,
+    output reg [`SKD_DIFF_W-1:0] result_asymmetry,
 
     // EXCHANGE PART OF A CALIBRATION SAMPLE
-    output reg                    m_part_valid,
-    output reg [ `SKD_TAG_W-1:0]  m_part_tag,
-    output reg [`SKD_DIFF_W-1:0]  m_part_x,
-    output reg [ `SKD_GEN_W-1:0]  m_part_generation,
-    output reg [ `SKD_GEN_W-1:0]  m_part_station_generation,
+    output reg                   m_part_valid,
+    output reg [ `SKD_TAG_W-1:0] m_part_tag,
+    output reg [`SKD_DIFF_W-1:0] m_part_x,
+    output reg [ `SKD_GEN_W-1:0] m_part_generation,
+    output reg [ `SKD_GEN_W-1:0] m_part_station_generation,
 
     // EVENTS
     output reg accepted_event,
@@ -72,8 +72,13 @@ module skd_twt_link (
     rtt_low_reg <= {1'b0, s_check_rtt[31:0]} - {1'b0, last_rtt_reg[31:0]};
     rtt_high_reg <= s_check_rtt[63:32];
     last_high_reg <= last_rtt_reg[63:32];
-    rtt_diff_high_reg <= $signed({{2{rtt_high_reg[31]}}, rtt_high_reg}) -
-        $signed({{2{last_high_reg[31]}}, last_high_reg}) - $signed({33'd0, rtt_low_reg[32]});
+    rtt_diff_high_reg <= $signed(
+        {{2{rtt_high_reg[31]}}, rtt_high_reg}
+    ) - $signed(
+        {{2{last_high_reg[31]}}, last_high_reg}
+    ) - $signed(
+        {33'd0, rtt_low_reg[32]}
+    );
     rtt_diff_low_reg <= rtt_low_reg[31:0];
     if (rtt_diff_negative) begin
       within_reg <= (rtt_diff_high_reg == -34'sd1) && negative_margin[32];
@@ -83,16 +88,16 @@ module skd_twt_link (
   end
 
   // DECISION
-  reg  [`SKD_TAG_W-1:0] next_tag_reg;
-  reg                   last_known_reg;
-  reg  [           7:0] idle_ticks_reg;
+  reg [`SKD_TAG_W-1:0] next_tag_reg;
+  reg last_known_reg;
+  reg [7:0] idle_ticks_reg;
 
-  wire                  result = s_result_valid & enable;
-  wire                  accept = result & (~link_up | within_reg);
-  wire                  comes_up = ~link_up & last_known_reg & (s_result_tag == next_tag_reg) & within_reg;
-  wire                  valid_flag = link_up | comes_up;
-  wire [           7:0] idle_next = (idle_ticks_reg == 8'hFF) ? idle_ticks_reg : idle_ticks_reg + 8'd1;
-  wire                  timeout = link_up & ~accept & epoch_tick & (idle_next >= link_timeout);
+  wire result = s_result_valid & enable;
+  wire accept = result & (~link_up | within_reg);
+  wire comes_up = ~link_up & last_known_reg & (s_result_tag == next_tag_reg) & within_reg;
+  wire valid_flag = link_up | comes_up;
+  wire [7:0] idle_next = (idle_ticks_reg == 8'hFF) ? idle_ticks_reg : idle_ticks_reg + 8'd1;
+  wire timeout = link_up & ~accept & epoch_tick & (idle_next >= link_timeout);
 
   always @(posedge clk) begin
     if (rst) begin
