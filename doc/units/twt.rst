@@ -27,35 +27,50 @@ Exchange n of port p belongs to epoch tick n and carries the tag n, the low
    port the tag, our generation and the realized time M of the mark, the time
    of day of the cycle in which the mark is high plus code x P / 256, exact in
    the internal units of the time of day and then rounded down to a fine unit.
-   The port forms t1 = M + TX_DELAY_p and writes entry n mod 16 of its
+   The port forms t1 = M + TX_DELAY_p, exact across nanoseconds and seconds
+   with the seconds modulo 2^48, and writes entry n mod 16 of its
    outstanding table with the tag, t1, the generation and the slewing flag,
-   valid and not answered. A mark that a step jumps is not issued, so that
-   exchange does not exist.
-2. Master frame. The framer sends the master frame of exchange n from the
-   cycle after the mark: tag n, t1, our generation, our status and the last
-   result. If the frame of exchange n has not sent its last byte when the
-   next mark of the port is issued, exchange n is skipped: its entry is made
-   invalid and TX_SKIP counts it. The new frame follows the old one.
+   valid and not answered. The tag, generation, slewing flag, M and
+   TX_DELAY_p are those of the cycle of ``mark_valid``. A mark that a step
+   jumps is not issued, so that exchange does not exist. A mark that reaches
+   a disabled port is ignored: it writes no entry and starts no frame.
+2. Master frame. The framer sends the master frame of exchange n: tag n, t1,
+   our generation, our status (``status``) and the last result
+   (``result_*``), the status and result as they stand in the cycle of the
+   mark. Its first byte is offered in the cycle after the mark, or, while an
+   earlier frame is still being sent, in the cycle after the transfer of
+   that frame's last byte. A frame whose first byte has been offered is
+   always sent to its end. If the frame of exchange n has not transferred its
+   last byte by the cycle of the next mark of the port (a transfer in that
+   cycle counts as sent), exchange n is skipped: its entry is made invalid
+   and TX_SKIP counts it. The new frame follows the old one, and a frame of a
+   skipped exchange whose first byte has not been offered yet is dropped.
+   TX_FRAMES counts every frame whose last byte is transferred, also the
+   frame of a skipped exchange.
 3. Station. The station receives our mark at t2, sends its own mark at t3
    and then its reply frame with the echoed tag, t2, t3 and its latest GNSS
    reading.
 4. Receive mark. The station's mark is captured on channel N_IN + 2 + p and
    passes the whole timestamp path, so it gets its code-density table and
    its loopback-calibrated latency like a user channel. The routing stage
-   hands its record to the port. Its corrected time is t4.
+   hands its record to the port (``s_mark_*``), which keeps it in its
+   receive-mark queue of 4 marks. Its corrected time is t4.
 5. Pairing. The first byte of the reply arrives in a cycle whose time of day
-   is T_sof. Once the frame has ended and passed the frame checks, it waits
-   in the port's reply queue (2 entries) for its pairing decision. The
-   decision is taken once the delivery bound D of ``skd_tsc`` has passed
-   T_sof + WIN_AFTER_p, so that every receive mark that can pair with the
-   frame has been delivered. D is compared in the sort key of ``skd_tsc``
-   (nanoseconds modulo 2^16 and the fraction, tsc notes): D has passed a time
-   T when its step generation is later than that of T, or when the two are
-   equal and key(D) - key(T), read as a signed 32-bit number, is above zero.
-   The frame pairs with the one receive mark whose
-   time lies in [T_sof - WIN_BEFORE_p, T_sof + WIN_AFTER_p] and whose step
-   generation equals that of T_sof. The frame's tag
-   selects t1 from the outstanding table.
+   is T_sof. The frame takes the step generation of that cycle and the
+   WIN_BEFORE_p and WIN_AFTER_p of that cycle. Once the frame has ended and
+   passed checks 1 to 4 (next section), it waits in the port's reply queue
+   (2 entries) for its pairing decision. The decision waits until the
+   delivery bound D of ``skd_tsc`` has passed T = T_sof + WIN_AFTER_p, so
+   that every receive mark that can pair with the frame has been delivered:
+   the D of a cycle says that every receive mark below it has been delivered
+   in that cycle or earlier. D is a step generation and a sort key of
+   ``skd_tsc`` (nanoseconds modulo 2^16 and the fraction, tsc notes). D has
+   passed T when its step generation is one or two ahead of that of T
+   (modulo 4), or when the two are equal and D lies after T, decided exactly
+   as given under "Window and bound compares". The frame pairs with the one
+   receive mark whose time lies in the window [T_sof - WIN_BEFORE_p, T_sof +
+   WIN_AFTER_p] and whose step generation equals that of T_sof. The frame's
+   tag selects t1 from the outstanding table.
 
 From the four times the engine forms
 
@@ -118,16 +133,122 @@ order case                                             counter
 
 The frame checks of order 1 are made when the frame ends, in the order
 listed, and a frame with several faults counts under the first. A frame
-that passes them is counted in RX_FRAMES. A reply that passes check 3 marks
-its entry answered, whatever the later checks decide. A reply dropped at
-check 3 or 4 takes no receive mark and leaves the queue as it is. At a
-decision, every receive mark older than the window start is dropped and
+that passes them is counted in RX_FRAMES. Checks 2, 3 and 4 follow in the
+same cycle. A reply that passes check 3 marks its entry answered, whatever
+the later checks decide. A reply that passes check 4 enters the reply queue
+with a copy of the entry's t1, generation and slewing flag, and its
+decision uses that copy even when a later mark overwrites the entry. A
+reply dropped at check 3 or 4 is decided at once: it never enters the reply
+queue, takes no receive mark and leaves the receive-mark queue as it is, so
+stale and duplicate replies never hold up a reply. Checks 5 and 6 are made
+at the pairing decision.
+
+At a decision, every receive mark older than the window start is dropped and
 counted in MARK_UNPAIRED, and the marks in the window are removed: the one
-that pairs, or all of them when there are several. At each epoch tick, a
-receive mark that was already waiting at the previous tick is dropped and
-counted in MARK_UNPAIRED. The receive-mark queue holds 4 marks, and a mark
-that finds it full is dropped and counted in MARK_UNPAIRED. So a mark pairs
-with at most one frame.
+that pairs, or all of them when there are several, which are then counted
+in MARK_UNPAIRED as well. A mark that pairs is not counted, also when check
+6 then drops the reply. At each epoch tick, a receive mark that was already
+waiting at the previous tick is dropped and counted in MARK_UNPAIRED. The
+receive-mark queue holds 4 marks, and a mark that finds it full is dropped
+and counted in MARK_UNPAIRED. So a mark pairs with at most one frame, and
+every receive mark that an enabled port takes is paired, counted in
+MARK_UNPAIRED or emptied, uncounted, by a disable.
+
+A decision leaves on ``m_decision_*`` with the reply's tag, t2, t3, station
+generation, status byte and reading, also when the reply is dropped at
+checks 3 to 6. ``m_decision_exchange`` is high for a reply that passed all
+six checks. t1 and our generation (from the entry) and t4 (the paired mark)
+are given only then, and are zero otherwise. A nanosecond field of a reply
+is taken from the low 30 bits of its 4 bytes.
+
+Window and bound compares
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A time a lies before a time b when a - b < 0, with the difference formed
+exactly as under "Numbers" (seconds read as a signed 48-bit difference).
+The window limits T_sof - WIN_BEFORE_p and T_sof + WIN_AFTER_p are formed
+exactly across nanoseconds and seconds, seconds modulo 2^48, and each mark
+is compared with them on its whole 94-bit time, so the window is exact for
+every setting from 0 to 65,535 ns. Against a reply, a receive mark whose
+step generation equals that of T_sof lies in the window, before the window
+start or after the window end by its time. A mark one or two generations
+ahead of T_sof (modulo 4) lies after the window, and a mark one generation
+behind lies before the window start.
+
+D carries only a 32-bit key, which alone cannot tell D from T when they lie
+2^31 fine units (32.768 us) or more apart, as they do while a reply waits
+with WIN_AFTER_p above 32,768 ns. With equal generations, the port decides
+"D lies after T" on the time of day of D's generation, R: ``tod_time`` while
+``step_generation`` equals D's generation, and otherwise the ``tod_time`` of
+the last cycle before ``step_generation`` last changed. D lies after T when
+R lies after T, and either R - T >= 2^31 fine units or key(D) - key(T),
+read as a signed 32-bit number, is above zero. This is exact when 0 <= R -
+D < 2^31 fine units and D's generation equals ``step_generation`` or is one
+behind it: with R - T below 2^31 both D and T lie within 2^31 of R, and
+with R - T at 2^31 or more D lies after R - 2^31, so after T. ``skd_tsc``
+keeps D a few hundred nanoseconds behind the time of day, and the port's
+checker asserts both conditions in every cycle in which a reply waits.
+
+Cycles of the front end
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port takes its inputs in the cycle in which they are high, as follows.
+Every count below pulses its ``event_*`` output once.
+
+- A mark in cycle m: its entry is written at the end of cycle m + 2, so a
+  check in cycle m + 3 or later sees it and a check up to m + 2 sees the
+  entry before. The entry of the exchange that this mark skips is made
+  invalid at the end of m + 2 as well, unless this mark writes the same
+  entry. The first byte is offered from m + 1 at the earliest, TX_SKIP
+  pulses in m + 1, and ``last_mark_tag`` gives the tag from m + 1. TX_FRAMES
+  pulses in the cycle after the transfer of a last byte.
+- A received byte is taken in its cycle. A byte that is not a first byte
+  and comes outside a frame is ignored and not counted. A byte with both
+  first and last is a frame of one byte. A frame cut by a first byte in
+  cycle b is counted (RX_PHY or RX_RESTART) in b + 1.
+- A frame whose last byte comes in cycle b is checked in cycle b + 1, at
+  checks 1 to 4, against the reply queue and the outstanding table as they
+  stand at the start of that cycle: a decision or a mark's write in b + 1
+  takes effect after the checks, and a mark's write of the same entry wins
+  over the answered mark. The frame's count (and RX_FRAMES when it passed
+  check 1) pulses in b + 2. A reply dropped at check 3 or 4 is decided in
+  b + 1 and leaves in b + 2. A reply that passes enters the queue at the
+  end of b + 1.
+- The pairing decision of a reply is taken in the first cycle d in which
+  the reply has been at the head of the reply queue since cycle d - 2, the
+  D of some cycle c with b + 1 <= c <= d - 3 has passed T, and no reply is
+  decided at check 3 or 4 in cycle d. It uses the receive marks that were
+  in the queue in cycle d - 2 and still are in cycle d, and the
+  ``tod_generation`` and ``tod_slewing`` of cycle d. It leaves in cycle
+  d + 1 with its count, and its marks are removed at the end of d. A mark
+  delivered after cycle d - 3 lies after the D of cycle c, so it cannot be
+  in the window or before it.
+- A receive mark delivered in cycle a enters the queue at the end of a when
+  the queue holds fewer than 4 marks in cycle a. Otherwise it is dropped.
+- An epoch tick in cycle x acts after the decision of cycle x, if any. It
+  drops every mark that was in the queue in the cycle of the previous tick.
+  A mark delivered in the cycle of a tick was not yet waiting at it.
+- ``event_mark_unpaired`` in cycle x + 1 gives the number of marks dropped
+  at the end of cycle x, by a decision, a tick or a full queue.
+- In a cycle in which ``enable`` is low the port takes no mark, byte or
+  receive mark and makes no check or decision. At the end of that cycle its
+  table is invalid, both queues and the frame being received are emptied, a
+  frame that has not been offered is dropped, and no exchange before it
+  counts as skipped later. The entry of a mark taken in the two cycles
+  before is not written. A frame already offered is sent to its end and
+  counted in TX_FRAMES, and decisions and counts of earlier cycles still
+  leave.
+- Reset clears the port as a disable does and also ends the frame being
+  sent. No byte, decision or count leaves in a cycle in which ``rst`` is
+  high, and every input is taken from the first cycle after reset.
+
+Only replies that pass check 4 wait in the reply queue, at most one for
+each mark. A reply at the head of the queue leaves 4 cycles after the first
+cycle in which D has passed T, so the queue refuses none while the
+station's replies start one epoch apart and WIN_AFTER_p plus the lag of D
+stays below two epochs less 45 cycles.
+At the shortest epoch of 4,800 cycles (10 us) that allows WIN_AFTER_p up to
+19.5 us, and at the reset windows a reply waits about 0.3 us.
 
 A reply that passes all six checks is an exchange. The engine forms its
 result, and the link rules below decide its use.
