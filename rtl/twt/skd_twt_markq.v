@@ -1,0 +1,163 @@
+// Receive-mark queue of one fiber port: 4 marks, each classified against
+// the window of the reply at the head of the reply queue, and removed by a
+// decision, an epoch tick or a disable.
+`include "skd_defines.vh"
+
+module skd_twt_markq (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+
+    input wire                        s_mark_valid,
+    input wire [    `SKD_TIME_W-1:0]  s_mark_time,
+    input wire [`SKD_STEP_GEN_W-1:0]  s_mark_generation,
+    input wire                        epoch_tick,
+
+    // Window of the head reply
+    input wire [`SKD_STEP_GEN_W-1:0] head_generation,
+    input wire [    `SKD_TIME_W-1:0] head_start,
+    input wire [    `SKD_TIME_W-1:0] head_end,
+
+    // Decision of this cycle: it uses the marks that were in the queue two
+    // cycles ago and still are, classified against the head of then.
+    input  wire                   decide,
+    output wire [            2:0] window_count,   // marks in the window
+    output wire [`SKD_TIME_W-1:0] window_time,    // the mark's time when there is one
+    output wire [            3:0] window_marks,   // which slots are in the window
+
+    output wire [2:0] event_mark_unpaired
+);
+
+  localparam N = 4;
+
+  reg [N-1:0] valid_reg;
+  reg [N-1:0] old_reg;  // waiting at the last tick
+  reg [`SKD_TIME_W-1:0] time_reg[0:N-1];
+  reg [`SKD_STEP_GEN_W-1:0] gen_reg[0:N-1];
+  reg [1:0] age_reg[0:N-1];  // edges since the slot was written, held at 2
+
+  // CLASSIFICATION
+  // Stage 1 compares each mark with the window limits, stage 2 joins the
+  // generations. The result seen in cycle x describes the slot and the head
+  // of cycle x - 2.
+  wire [N-1:0] before_start;
+  wire [N-1:0] end_before;
+  reg [N-1:0] before_window_reg;
+  reg [N-1:0] in_window_reg;
+  reg [`SKD_STEP_GEN_W-1:0] gen_ahead_reg[0:N-1];
+
+  genvar i;
+  generate
+    for (i = 0; i < N; i = i + 1) begin : g_slot
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire at_start;  // a mark at the window start lies in it
+      wire at_end;  // and so does a mark at the window end
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      skd_twt_tcmp u_start (
+          .clk   (clk),
+          .time_a(time_reg[i]),
+          .time_b(head_start),
+          .earlier(before_start[i]),
+          .equal  (at_start)
+      );
+
+      skd_twt_tcmp u_end (
+          .clk   (clk),
+          .time_a(head_end),
+          .time_b(time_reg[i]),
+          .earlier(end_before[i]),
+          .equal  (at_end)
+      );
+
+      always @(posedge clk) begin
+        gen_ahead_reg[i] <= gen_reg[i] - head_generation;
+        // One or two generations ahead lies after the window, one behind
+        // before its start.
+        before_window_reg[i] <= (gen_ahead_reg[i] == 2'd3) |
+            ((gen_ahead_reg[i] == 2'd0) & before_start[i]);
+        in_window_reg[i] <= (gen_ahead_reg[i] == 2'd0) & ~before_start[i] & ~end_before[i];
+      end
+    end
+  endgenerate
+
+  // DECISION
+  reg [N-1:0] considered;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < N; k = k + 1) begin
+      considered[k] = valid_reg[k] & (age_reg[k] == 2'd2);
+    end
+  end
+
+  wire [N-1:0] in_window = considered & in_window_reg;
+  wire [N-1:0] before_window = considered & before_window_reg;
+  wire [2:0] in_count = {2'b00, in_window[0]} + {2'b00, in_window[1]} +
+      {2'b00, in_window[2]} + {2'b00, in_window[3]};
+  wire [2:0] before_count = {2'b00, before_window[0]} + {2'b00, before_window[1]} +
+      {2'b00, before_window[2]} + {2'b00, before_window[3]};
+
+  assign window_count = in_count;
+  assign window_marks = in_window;
+  assign window_time = ({`SKD_TIME_W{in_window[0]}} & time_reg[0]) |
+      ({`SKD_TIME_W{in_window[1]}} & time_reg[1]) |
+      ({`SKD_TIME_W{in_window[2]}} & time_reg[2]) |
+      ({`SKD_TIME_W{in_window[3]}} & time_reg[3]);
+
+  // A decision removes the marks before and in its window. It counts those
+  // before, and those in it when there are several.
+  wire [N-1:0] removed = decide ? (in_window | before_window) : {N{1'b0}};
+  wire [2:0] decide_count = decide ? (before_count + ((in_count > 3'd1) ? in_count : 3'd0)) : 3'd0;
+
+  // TICK: after the decision, drop the marks that waited at the last tick.
+  wire [N-1:0] kept = valid_reg & ~removed;
+  wire [N-1:0] dropped = epoch_tick ? (kept & old_reg) : {N{1'b0}};
+  wire [2:0] tick_count = {2'b00, dropped[0]} + {2'b00, dropped[1]} + {2'b00, dropped[2]} +
+      {2'b00, dropped[3]};
+
+  // ARRIVAL: a mark enters the lowest free slot unless all four are held.
+  wire arrive = s_mark_valid & enable;
+  wire full = &valid_reg;
+  wire [N-1:0] free = ~valid_reg;
+  wire [N-1:0] write_slot = (arrive & ~full) ? (free & ~(free - 4'd1)) : {N{1'b0}};
+
+  integer j;
+
+  always @(posedge clk) begin
+    for (j = 0; j < N; j = j + 1) begin
+      if (rst || !enable) begin
+        valid_reg[j] <= 1'b0;
+        old_reg[j]   <= 1'b0;
+      end else if (write_slot[j]) begin
+        valid_reg[j] <= 1'b1;
+        old_reg[j]   <= 1'b0;
+      end else begin
+        valid_reg[j] <= kept[j] & ~dropped[j];
+        if (epoch_tick) begin
+          old_reg[j] <= 1'b1;
+        end
+      end
+      if (write_slot[j]) begin
+        time_reg[j] <= s_mark_time;
+        gen_reg[j]  <= s_mark_generation;
+        age_reg[j]  <= 2'd0;
+      end else if (age_reg[j] != 2'd2) begin
+        age_reg[j] <= age_reg[j] + 2'd1;
+      end
+    end
+  end
+
+  reg [2:0] unpaired_reg;
+
+  always @(posedge clk) begin
+    if (rst || !enable) begin
+      unpaired_reg <= 3'd0;
+    end else begin
+      unpaired_reg <= decide_count + tick_count + {2'b00, arrive & full};
+    end
+  end
+
+  assign event_mark_unpaired = unpaired_reg & {3{~rst}};
+
+endmodule

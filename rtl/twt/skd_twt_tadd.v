@@ -1,0 +1,83 @@
+// Time of day plus a signed offset in fine units, exact across nanoseconds
+// and seconds, with the seconds modulo 2^48. Two register stages: the sum
+// of the inputs of cycle x is on the output in cycle x + 2, from a select
+// after the second stage. The offset must lie within one second.
+`include "skd_defines.vh"
+
+module skd_twt_tadd #(
+    parameter OFF_W = 34
+) (
+    input  wire                   clk,
+    input  wire [`SKD_TIME_W-1:0] time_in,
+    input  wire [      OFF_W-1:0] offset,
+    output wire [`SKD_TIME_W-1:0] sum
+);
+
+  localparam [31:0] NS_PER_SEC = 32'd1000000000;
+  localparam OFF_NS_W = OFF_W - `SKD_FRAC_W;
+
+  wire [`SKD_SEC_W-1:0] sec = time_in[`SKD_TIME_SEC_LSB+:`SKD_SEC_W];
+  wire [`SKD_NS_W-1:0] ns = time_in[`SKD_TIME_NS_LSB+:`SKD_NS_W];
+  wire [`SKD_FRAC_W-1:0] frac = time_in[`SKD_TIME_FRAC_LSB+:`SKD_FRAC_W];
+
+  // The offset's whole nanoseconds, signed, widened to 32 bits.
+  wire [OFF_NS_W-1:0] off_ns = offset[OFF_W-1:`SKD_FRAC_W];
+  wire [31:0] off_ns_wide = {{(32 - OFF_NS_W) {off_ns[OFF_NS_W-1]}}, off_ns};
+
+  // STAGE A
+  // The fraction and the nanoseconds are added apart, and the low half of
+  // the seconds is stepped both ways, so that every add is at most 32 bits.
+  reg [`SKD_FRAC_W-1:0] a_frac_reg;
+  reg a_frac_carry_reg;
+  reg [31:0] a_ns_reg;
+  reg [`SKD_SEC_W-1:0] a_sec_reg;
+  reg [24:0] a_sec_up_reg;
+  reg [24:0] a_sec_down_reg;
+
+  wire [`SKD_FRAC_W:0] frac_sum = {1'b0, frac} + {1'b0, offset[`SKD_FRAC_W-1:0]};
+
+  always @(posedge clk) begin
+    a_frac_reg       <= frac_sum[`SKD_FRAC_W-1:0];
+    a_frac_carry_reg <= frac_sum[`SKD_FRAC_W];
+    a_ns_reg         <= {2'b00, ns} + off_ns_wide;
+    a_sec_reg        <= sec;
+    a_sec_up_reg     <= {1'b0, sec[23:0]} + 25'd1;
+    a_sec_down_reg   <= {1'b0, sec[23:0]} - 25'd1;
+  end
+
+  // STAGE B
+  // Three nanosecond candidates, each one 32-bit add with the fraction's
+  // carry as carry-in: as it is, one second less and one second more.
+  reg [`SKD_FRAC_W-1:0] b_frac_reg;
+  // Bits 31 (sign) and 29:0 of the candidates are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [31:0] b_same_reg;
+  reg [31:0] b_less_reg;
+  reg [31:0] b_more_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [`SKD_SEC_W-1:0] b_sec_reg;
+  reg [`SKD_SEC_W-1:0] b_sec_up_reg;
+  reg [`SKD_SEC_W-1:0] b_sec_down_reg;
+
+  wire [31:0] carry_in = {31'd0, a_frac_carry_reg};
+
+  always @(posedge clk) begin
+    b_frac_reg <= a_frac_reg;
+    b_same_reg <= a_ns_reg + carry_in;
+    b_less_reg <= a_ns_reg + (32'd0 - NS_PER_SEC) + carry_in;
+    b_more_reg <= a_ns_reg + NS_PER_SEC + carry_in;
+    b_sec_reg <= a_sec_reg;
+    b_sec_up_reg <= {a_sec_reg[47:24] + {23'd0, a_sec_up_reg[24]}, a_sec_up_reg[23:0]};
+    b_sec_down_reg <= {a_sec_reg[47:24] - {23'd0, a_sec_down_reg[24]}, a_sec_down_reg[23:0]};
+  end
+
+  // SELECT
+  // A negative sum borrows a second, a sum at or past 10^9 carries one.
+  wire borrow = b_same_reg[31];
+  wire carry = ~b_less_reg[31];
+
+  assign sum = borrow ? {b_sec_down_reg, b_more_reg[`SKD_NS_W-1:0], b_frac_reg} :
+      carry ? {b_sec_up_reg, b_less_reg[`SKD_NS_W-1:0], b_frac_reg} :
+      {b_sec_reg, b_same_reg[`SKD_NS_W-1:0], b_frac_reg};
+
+endmodule
