@@ -1,0 +1,9 @@
+// Checker bindings for the fiber unit's registers.
+bind skd_twt_regs skd_twt_regs_checker u_skd_twt_regs_checker (
+    .clk        (clk),
+    .rst        (rst),
+    .s_reg_req  (s_reg_req),
+    .s_reg_ack  (s_reg_ack),
+    .s_reg_err  (s_reg_err),
+    .fiber_event(fiber_event)
+);
