@@ -428,14 +428,21 @@ pipelined with one 32-bit add or one 16 x 16 multiply per stage.
 
 The engine issues at most one job per cycle. Each port has a queue of two
 decided exchanges, which takes the R_p and A0_p of the decision cycle with
-them. The engine issues a waiting exchange whenever there is one, taking the
-ports in turn from the one after the port it served last. A calibration
-sample is issued only in a cycle with no exchange waiting, also in turn, and
-only when no earlier sample of the same port is still in the engine or in
-its update. An exchange is published 20 cycles after it is issued, and a
-sample reaches its port's calibration 8 cycles after it is issued. With
-every port deciding in one cycle, the last exchange is published 24 cycles
-after the decision.
+them. A front end decides at most twice in 45 cycles, the length of a reply,
+so the queue never overflows. The engine issues a waiting exchange whenever
+there is one, taking the ports in turn from the one after the port it
+served last, and it issues two exchanges of one port at least 4 cycles
+apart, so that the link rules of the first have been applied before the
+second reaches them. A calibration sample is issued only in a cycle in which
+no exchange can be issued, also in turn, and only when no earlier sample of
+the same port is still in the engine or in its update.
+
+An exchange is issued at the earliest in the cycle after its decision. The
+link rules see an exchange issued in cycle c in cycle c + 20, and the last
+result holds it from cycle c + 21. With every port deciding in the same
+cycle d, the last result of the last port served holds its exchange from
+cycle d + 21 + N_FIB. A sample issued in cycle c reaches its port's
+calibration in cycle c + 6, and its update takes at most 8 more cycles.
 
 The rounding and saturation of the arithmetic are those of "Numbers". Each
 sum is formed from operands that are already saturated: RTT = sat(fwd + rev),
