@@ -4,7 +4,8 @@ Time of day (skd_tod)
 ``skd_tod`` keeps the time of day T of the block. It counts the coarse
 cycles, adds an increment to T in every cycle, lays the epoch grid over T,
 applies steps and slews, keeps the last 128 values of T for the stamp stage
-and drives the pulse outputs. Every other unit takes its time from here.
+and drives the pulse outputs and the link marks of the fiber ports. Every
+other unit takes its time from here.
 
 We write cycle n for the cycle in which ``coarse_count`` is n, so cycle 0 is
 the first cycle after reset. A time ``{sec, ns, frac}`` is read as the fine
@@ -60,6 +61,8 @@ current grid time is 0 with epoch index 0 and the next grid time is I.
 - The epoch index of a grid time is its offset into its second divided by I.
   ``epoch_tag`` is (seconds x E + index) mod 256, with E = 10^6 / I the
   number of epochs a second, so it is the low byte of the epoch number.
+  ``tick_tag`` is the same number modulo 2^16. Both change with
+  ``grid_time``, at each tick and when a step moves the grid.
 - ``interval_us`` is the interval in force. A valid interval whose write was
   acknowledged in cycle a is pending from cycle a + 8. A tick in cycle a + 8
   or later whose next grid time is a whole second (index 0) announces the
@@ -209,6 +212,81 @@ leave a target behind. A target more than 2^15 s behind T would be taken as
 one ahead of it and wait for the seconds to come round. That takes tens of
 thousands of remainder steps of nearly a second during one catch-up.
 
+Generation
+----------
+
+``tod_generation`` counts the events after which our time no longer
+follows on from its past in phase or rate, so that a unit can tell two
+times that a step or a slew separates. It is 0 after reset, counts modulo
+256 and rises by one in each of these cycles:
+
+- cycle C+7 of a step applied at tick C, the first cycle whose time
+  includes the step,
+- cycle C+31 of a slew taken at tick C, whose increment is the first with
+  the slew term, also when the slew replaces a running one,
+- the first cycle whose increment has no slew term after a slew ran, C+32+n
+  for a slew of n bound cycles that runs to its end. A slew that is
+  replaced does not end.
+
+Events in the same cycle add, so the count can rise by two in one cycle.
+
+Link marks
+----------
+
+Each fiber port p has a link mark, a pulse output whose targets come from
+the epoch grid. A tick in cycle N samples ``link_enable[p]`` and
+``link_phase[p]`` (whole ns) of cycle N and stages the mark of the next
+tick. The mark is staged when the port is enabled and the phase is below
+the interval that the next tick puts in force (``interval_next_us`` of
+cycle N). Its target is then the next grid time plus the phase. Otherwise
+the next tick has no mark. The marks therefore keep their phase within each
+epoch, their period is the interval, and they follow an interval change at
+the tick at which the grid changes.
+
+A port examines one target at a time, by the rules of the pulse outputs
+(E(n), the pair (n, n+1) and the code). After the decision on a mark in
+the pair (m, m+1) the port holds no target from cycle m - 2 on. A mark
+staged at tick N can be loaded from cycle N + 7, and the port loads in the
+first cycle L in which it holds no target and a staged mark can be loaded.
+It loads the latest mark with N + 7 <= L and drops older ones, and it
+examines the loaded mark from cycle L + 9. So a mark is examined from
+N + 16, or from m + 7 when the port's previous mark was still waiting. A
+mark issued in cycle n holds ``fib_mark_pulse[p]`` high in cycle n only,
+and ``fib_mark_fine[p]`` holds its code from cycle n until the next mark (0
+after reset).
+
+The whole seconds and intervals of a step move staged and waiting marks with
+the grid. A mark is not issued when the pulse rules skip it. That is a mark
+that a step jumps (E(n+1) < 0 in the cycle n+1 in which the step first
+shows), or one whose time has passed when it is first examined. The latter
+needs two ticks less than about 16 cycles apart after a remainder step, or
+a phase that drops by nearly an interval from one tick to the next. A
+skipped mark is not counted in SKIPPED or SKIP_TOTAL and does not raise
+``pulse_skipped``, because the fiber unit treats it as a missing exchange
+and keeps its own counts.
+
+Seven cycles after the cycle n of a mark, ``mark_valid[p]`` is high for one
+cycle with the mark's record:
+
+=================== ===========================================================
+field               value
+=================== ===========================================================
+``mark_tag``        low 16 bits of the epoch number of the tick the mark belongs
+                    to, the tick after the one that staged it. This is
+                    ``tick_tag`` of cycle n once that tick has come, and the tag
+                    of the next grid time before it (a mark of phase near 0 can
+                    leave one cycle before its tick).
+``mark_generation`` ``tod_generation`` of cycle n
+``mark_slewing``    ``tod_slewing`` of cycle n
+``mark_time``       realized time M = T(n) + code x P/256, formed exactly in the
+                    units u of the counter and then rounded down to a fine unit,
+                    seconds modulo 2^48
+=================== ===========================================================
+
+With T(n) counted in u, M = floor((T(n) + code x 25 x 2^40) / (12 x 2^32))
+fine units. No mark is staged before the first tick after reset, so the
+first mark is that of the second tick.
+
 Snapshot
 --------
 
@@ -255,6 +333,30 @@ Reset returns every register to its reset value. In cycle 0 ``tod_time`` and
 ``coarse_count`` are zero, the interval is 10 us, rate and bound are zero, no
 step or slew is pending and every output is disabled.
 
+Ports
+-----
+
+The ports of the time base, the history and the pulse outputs are
+described in the sections above. The link marks add these, with port p at
+slice p of each vector.
+
+=================== === ============ ===========================================
+port                dir width        value
+=================== === ============ ===========================================
+``tod_generation``  out 8            generation of steps and slews
+``tick_tag``        out 16           epoch number of ``grid_time`` mod 2^16
+``link_enable``     in  N_FIB        port p stages marks, sampled at each tick
+``link_phase``      in  30 x N_FIB   phase of port p's mark in ns, sampled at
+                                     each tick
+``fib_mark_pulse``  out N_FIB        link mark, one cycle wide
+``fib_mark_fine``   out 8 x N_FIB    fine-delay code of the mark
+``mark_valid``      out N_FIB        record of the mark of cycle n - 7
+``mark_tag``        out 16 x N_FIB   its tag
+``mark_generation`` out 8 x N_FIB    its generation
+``mark_slewing``    out N_FIB        its slewing flag
+``mark_time``       out 94 x N_FIB   its realized time
+=================== === ============ ===========================================
+
 Latency summary
 ---------------
 
@@ -268,6 +370,8 @@ step request to first possible tick                 a + 37
 step applied at tick C' to next possible step       C' + 1,024
 interval request announced by ticks from            a + 8
 pulse output first examined after enable            a + 12
+link mark staged at tick N first examined           N + 16
+link mark record after its pulse                    n + 7
 =================================================== ================
 
 a is the acknowledge cycle of the host write, or the cycle of the loop strobe.

@@ -1,6 +1,7 @@
 // Checker binding for skd_tod.
 bind skd_tod skd_tod_checker #(
-    .N_OUT(N_OUT)
+    .N_OUT(N_OUT),
+    .N_FIB(N_FIB)
 ) u_skd_tod_checker (
     .clk             (clk),
     .rst             (rst),
@@ -19,5 +20,10 @@ bind skd_tod skd_tod_checker #(
     .s_ls_rd         (s_ls_rd),
     .s_ls_rdata      (s_ls_rdata),
     .pps_pulse       (pps_pulse),
-    .step_done       (step_done)
+    .step_done       (step_done),
+    .tod_generation  (tod_generation),
+    .slew_edge       (u_counter.slew_edge_reg),
+    .fib_mark_pulse  (fib_mark_pulse),
+    .mark_valid      (mark_valid),
+    .mark_tag        (mark_tag)
 );

@@ -1,6 +1,7 @@
-// Bound checker for skd_tod: monotonic time, slew bound, step spacing and bus rules.
+// Bound checker for skd_tod: monotonic time, slew bound, step spacing, bus rules and link marks.
 module skd_tod_checker #(
-    parameter N_OUT = 8
+    parameter N_OUT = 8,
+    parameter N_FIB = 4
 ) (
     input logic             clk,
     input logic             rst,
@@ -19,7 +20,12 @@ module skd_tod_checker #(
     input logic             s_ls_rd,
     input logic [     63:0] s_ls_rdata,
     input logic [N_OUT-1:0] pps_pulse,
-    input logic             step_done
+    input logic             step_done,
+    input logic [      7:0] tod_generation,
+    input logic             slew_edge,       // stage 0 of the counter
+    input logic [N_FIB-1:0] fib_mark_pulse,
+    input logic [N_FIB-1:0] mark_valid,
+    input logic [16*N_FIB-1:0] mark_tag
 );
 
   // Increments in units of 2^-48/12 ns, 2 ns included
@@ -116,6 +122,66 @@ module skd_tod_checker #(
       after_reset && epoch_tick |-> interval_us == next_before);
   a_change_with_tick :
   assert property (@(posedge clk) disable iff (rst) interval_changed |-> epoch_tick);
+
+  // GENERATION
+  // A step shows in the time seven cycles after its tick, and a slew edge
+  // reaches the output stage 16 cycles after stage 0. Nothing else moves
+  // the generation, and each moves it by one.
+  localparam int SLEW_EDGE_LEAD = 16;
+  logic [4:0] since_reset;
+  logic [SLEW_EDGE_LEAD-1:0] slew_edge_pipe;
+  logic [6:0] step_pipe;
+  logic [7:0] generation_delta;
+
+  always_ff @(posedge clk) begin
+    slew_edge_pipe <= {slew_edge_pipe[SLEW_EDGE_LEAD-2:0], slew_edge};
+    step_pipe      <= {step_pipe[5:0], step_done};
+    if (rst) begin
+      since_reset <= '0;
+    end else if (since_reset != 5'd31) begin
+      since_reset <= since_reset + 5'd1;
+    end
+  end
+
+  assign generation_delta = 8'(step_pipe[6]) + 8'(slew_edge_pipe[SLEW_EDGE_LEAD-1]);
+
+  a_generation_zero_after_reset :
+  assert property (@(posedge clk) $fell(rst) |-> tod_generation == 8'd0);
+  a_generation_moves_on_events :
+  assert property (@(posedge clk) disable iff (rst)
+      since_reset > 5'd20 |-> tod_generation == $past(tod_generation) + generation_delta);
+
+  // LINK MARKS
+  // A mark is one cycle wide, its record follows seven cycles later, and
+  // no two marks of a port in a row carry the same tick's tag.
+  genvar fib;
+  generate
+    for (fib = 0; fib < N_FIB; fib++) begin : g_fib
+      logic        tag_seen;
+      logic [15:0] last_tag;
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          tag_seen <= 1'b0;
+        end else if (mark_valid[fib]) begin
+          tag_seen <= 1'b1;
+          last_tag <= mark_tag[16*fib+:16];
+        end
+      end
+
+      a_mark_one_cycle :
+      assert property (@(posedge clk) disable iff (rst) fib_mark_pulse[fib] |=> !fib_mark_pulse[fib]);
+      a_mark_record_follows :
+      assert property (@(posedge clk) disable iff (rst)
+          since_reset > 5'd8 |-> mark_valid[fib] == $past(fib_mark_pulse[fib], 7));
+      a_mark_once_per_tick :
+      assert property (@(posedge clk) disable iff (rst)
+          mark_valid[fib] && tag_seen |-> mark_tag[16*fib+:16] != last_tag);
+    end
+  endgenerate
+
+  a_no_mark_in_reset :
+  assert property (@(posedge clk) rst |-> fib_mark_pulse == '0 && mark_valid == '0);
 
   // NO PULSE IN RESET
   a_no_pulse_in_reset :

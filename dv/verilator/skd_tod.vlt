@@ -12,6 +12,17 @@ public_flat_rd -module "skd_tod" -var "interval_us"
 public_flat_rd -module "skd_tod" -var "interval_next_us"
 public_flat_rd -module "skd_tod" -var "interval_changed"
 public_flat_rd -module "skd_tod" -var "tod_slewing"
+public_flat_rd -module "skd_tod" -var "tod_generation"
+public_flat_rd -module "skd_tod" -var "tick_tag"
+public_flat_rw -module "skd_tod" -var "link_enable"
+public_flat_rw -module "skd_tod" -var "link_phase"
+public_flat_rd -module "skd_tod" -var "fib_mark_pulse"
+public_flat_rd -module "skd_tod" -var "fib_mark_fine"
+public_flat_rd -module "skd_tod" -var "mark_valid"
+public_flat_rd -module "skd_tod" -var "mark_tag"
+public_flat_rd -module "skd_tod" -var "mark_generation"
+public_flat_rd -module "skd_tod" -var "mark_slewing"
+public_flat_rd -module "skd_tod" -var "mark_time"
 public_flat_rw -module "skd_tod" -var "hist_rd_en"
 public_flat_rw -module "skd_tod" -var "hist_rd_addr"
 public_flat_rd -module "skd_tod" -var "hist_rd_data"

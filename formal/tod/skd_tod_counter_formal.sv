@@ -33,6 +33,8 @@ module skd_tod_counter_formal (
   logic stepped;
   logic slewing;
   logic [31:0] slew_left;
+  logic [3:0] time_subfine;
+  logic slew_edge;
   logic [93:0] time_last;
   logic [93:0] frame_last;
   logic [93:0] grid_last;
@@ -68,8 +70,10 @@ module skd_tod_counter_formal (
       .time_sec         (time_sec),
       .time_ns          (time_ns),
       .time_frac        (time_frac),
+      .time_subfine     (time_subfine),
       .stepped          (stepped),
       .slewing          (slewing),
+      .slew_edge        (slew_edge),
       .slew_left        (slew_left)
   );
 

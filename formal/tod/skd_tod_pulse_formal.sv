@@ -31,6 +31,7 @@ module skd_tod_pulse_formal (
   logic [31:0] skip_count;
   logic config_error;
   logic skipped;
+  logic before_tick;
   logic pulse;
   logic [7:0] fine;
 
@@ -69,6 +70,11 @@ module skd_tod_pulse_formal (
       .enable          (enable),
       .skip_count      (skip_count),
       .config_error    (config_error),
+      .load_valid      (1'b0),
+      .load_sec        (16'd0),
+      .load_ns         (30'd0),
+      .tick            (1'b0),
+      .before_tick     (before_tick),
       .skipped         (skipped),
       .pulse           (pulse),
       .fine            (fine)

@@ -1,8 +1,9 @@
-// Time of day, epoch grid, time history, steps, slews and pulse outputs.
+// Time of day, epoch grid, time history, steps, slews, pulse outputs and link marks.
 `include "skd_defines.vh"
 
 module skd_tod #(
-    parameter N_OUT = 8
+    parameter N_OUT = 8,
+    parameter N_FIB = 4
 ) (
     input wire clk,
     input wire rst,
@@ -17,6 +18,8 @@ module skd_tod #(
     output wire [             19:0] interval_next_us,
     output wire                     interval_changed,
     output wire                     tod_slewing,
+    output wire [              7:0] tod_generation,
+    output wire [             15:0] tick_tag,
 
     // HISTORY READ
     input  wire                        hist_rd_en,
@@ -36,6 +39,17 @@ module skd_tod #(
     // PULSE OUTPUTS
     output wire [            N_OUT-1:0] pps_pulse,
     output wire [N_OUT*`SKD_CODE_W-1:0] pps_fine,
+
+    // LINK MARKS
+    input  wire [            N_FIB-1:0] link_enable,
+    input  wire [         30*N_FIB-1:0] link_phase,
+    output wire [            N_FIB-1:0] fib_mark_pulse,
+    output wire [N_FIB*`SKD_CODE_W-1:0] fib_mark_fine,
+    output wire [            N_FIB-1:0] mark_valid,
+    output wire [         16*N_FIB-1:0] mark_tag,
+    output wire [          8*N_FIB-1:0] mark_generation,
+    output wire [            N_FIB-1:0] mark_slewing,
+    output wire [N_FIB*`SKD_TIME_W-1:0] mark_time,
 
     // EVENTS
     output wire step_done,
@@ -64,6 +78,10 @@ module skd_tod #(
   localparam TIME_STAGE = 8;
   localparam OUT_DELAY = LEAD - TIME_STAGE;
   localparam STEP_DONE_DELAY = 5;
+  // A step shows at stage 8 and a slew edge at stage 0, and the generation
+  // counts each with the output cycle of its time.
+  localparam GEN_STEP_DELAY = LEAD - TIME_STAGE - 1;
+  localparam GEN_SLEW_DELAY = LEAD - 1;
   // Largest slew bound, 2^-12 of P in 2^-48/12 ns units
   localparam [47:0] BOUND_CAP = 48'd1717986918400;
 
@@ -92,6 +110,13 @@ module skd_tod #(
   // COARSE COUNT
   reg [`SKD_COARSE_W-1:0] coarse_reg;
   reg live_reg;
+
+  // GENERATION AND SUBFINE CARRY
+  reg [3:0] subfine_pipe_reg[1:OUT_DELAY];
+  reg [GEN_STEP_DELAY:1] gen_step_pipe_reg;
+  reg [GEN_SLEW_DELAY:1] gen_slew_pipe_reg;
+  reg [7:0] generation_reg;
+  reg [29:0] next_interval_ns_reg;
 
   // TIME DELAY TO THE OUTPUT STAGE
   reg [`SKD_TIME_W-1:0] time_pipe_reg[1:OUT_DELAY];
@@ -213,6 +238,12 @@ module skd_tod #(
   wire [N_OUT-1:0] out_skipped;
   wire [31:0] slew_left;
   wire [19:0] interval_request;
+  wire [3:0] subfine_s8;
+  wire slew_edge;
+  wire [15:0] next_tag;
+  wire [15:0] next_sec;
+  wire [N_OUT-1:0] unused_before;
+  wire [29:0] next_ns;
 
   wire loop_step_live = loop_step_valid & live_reg;
 
@@ -238,14 +269,31 @@ module skd_tod #(
         time_pipe_reg[stage] <= {
           48'd0, ns_at(LEAD - TIME_STAGE - stage), frac16_at(LEAD - TIME_STAGE - stage)
         };
+        subfine_pipe_reg[stage] <= 4'd0;
       end
+      gen_step_pipe_reg    <= {GEN_STEP_DELAY{1'b0}};
+      gen_slew_pipe_reg    <= {GEN_SLEW_DELAY{1'b0}};
+      generation_reg       <= 8'd0;
+      next_interval_ns_reg <= 30'd10000;
     end else begin
-      coarse_reg       <= coarse_reg + 1'b1;
-      live_reg         <= 1'b1;
-      time_pipe_reg[1] <= time_s8;
+      coarse_reg          <= coarse_reg + 1'b1;
+      live_reg            <= 1'b1;
+      time_pipe_reg[1]    <= time_s8;
+      subfine_pipe_reg[1] <= subfine_s8;
       for (stage = 2; stage <= OUT_DELAY; stage = stage + 1) begin
-        time_pipe_reg[stage] <= time_pipe_reg[stage-1];
+        time_pipe_reg[stage]    <= time_pipe_reg[stage-1];
+        subfine_pipe_reg[stage] <= subfine_pipe_reg[stage-1];
       end
+
+      // GENERATION
+      gen_step_pipe_reg <= {gen_step_pipe_reg[GEN_STEP_DELAY-1:1], stepped};
+      gen_slew_pipe_reg <= {gen_slew_pipe_reg[GEN_SLEW_DELAY-1:1], slew_edge};
+      generation_reg <= generation_reg + {7'd0, gen_step_pipe_reg[GEN_STEP_DELAY]} +
+          {7'd0, gen_slew_pipe_reg[GEN_SLEW_DELAY]};
+
+      // INTERVAL OF THE NEXT TICK IN NS
+      next_interval_ns_reg <= ({10'd0, interval_next_us} << 10) - ({10'd0, interval_next_us} << 4) -
+          ({10'd0, interval_next_us} << 3);
     end
   end
 
@@ -426,8 +474,10 @@ module skd_tod #(
       .time_sec         (tframe_sec),
       .time_ns          (tframe_ns),
       .time_frac        (tframe_frac),
+      .time_subfine     (subfine_s8),
       .stepped          (stepped),
       .slewing          (counter_slewing),
+      .slew_edge        (slew_edge),
       .slew_left        (slew_left)
   );
 
@@ -462,7 +512,11 @@ module skd_tod #(
       .interval_us      (interval_us),
       .interval_next_us (interval_next_us),
       .interval_changed (interval_changed),
-      .epoch_number     (epoch_number)
+      .epoch_number     (epoch_number),
+      .tick_tag         (tick_tag),
+      .next_tag         (next_tag),
+      .next_sec         (next_sec),
+      .next_ns          (next_ns)
   );
 
   // STEPS
@@ -530,9 +584,50 @@ module skd_tod #(
           .enable          (out_enable[out_index]),
           .skip_count      (out_skip_count[out_index*32+:32]),
           .config_error    (out_error[out_index]),
+          .load_valid      (1'b0),
+          .load_sec        (16'd0),
+          .load_ns         (30'd0),
+          .tick            (1'b0),
+          .before_tick     (unused_before[out_index]),
           .skipped         (out_skipped[out_index]),
           .pulse           (pps_pulse[out_index]),
           .fine            (pps_fine[out_index*`SKD_CODE_W+:`SKD_CODE_W])
+      );
+    end
+  endgenerate
+
+  // LINK MARKS
+  genvar fib_index;
+  generate
+    for (fib_index = 0; fib_index < N_FIB; fib_index = fib_index + 1) begin : g_fib
+      skd_tod_link u_link (
+          .clk             (clk),
+          .rst             (rst),
+          .epoch_tick      (epoch_tick),
+          .link_enable     (link_enable[fib_index]),
+          .link_phase      (link_phase[fib_index*30+:30]),
+          .next_interval_ns(next_interval_ns_reg),
+          .next_sec        (next_sec),
+          .next_ns         (next_ns),
+          .shift_sec_less  (shift_sec_less),
+          .shift_neg_ns    (shift_neg_ns),
+          .time_sec        (gframe_sec[15:0]),
+          .time_ns         (gframe_ns),
+          .time_frac       (gframe_frac),
+          .stepped         (stepped),
+          .tod_time        (tod_time),
+          .time_subfine    (subfine_pipe_reg[OUT_DELAY]),
+          .tod_generation  (generation_reg),
+          .tod_slewing     (tod_slewing),
+          .tick_tag        (tick_tag),
+          .next_tag        (next_tag),
+          .mark_pulse      (fib_mark_pulse[fib_index]),
+          .mark_fine       (fib_mark_fine[fib_index*`SKD_CODE_W+:`SKD_CODE_W]),
+          .mark_valid      (mark_valid[fib_index]),
+          .mark_tag        (mark_tag[fib_index*16+:16]),
+          .mark_generation (mark_generation[fib_index*8+:8]),
+          .mark_slewing    (mark_slewing[fib_index]),
+          .mark_time       (mark_time[fib_index*`SKD_TIME_W+:`SKD_TIME_W])
       );
     end
   endgenerate
@@ -623,12 +718,13 @@ module skd_tod #(
       .rd_data(hist_rd_data)
   );
 
-  assign coarse_count  = coarse_reg;
-  assign tod_time      = time_pipe_reg[OUT_DELAY];
-  assign grid_time     = {grid_sec, grid_ns, 16'd0};
-  assign tod_slewing   = slew_busy;
-  assign step_done     = step_done_pipe_reg[STEP_DONE_DELAY-1];
-  assign pulse_skipped = |out_skipped;
-  assign config_error  = interval_error | bound_error_reg | slew_error_reg | (|out_error);
+  assign coarse_count   = coarse_reg;
+  assign tod_time       = time_pipe_reg[OUT_DELAY];
+  assign grid_time      = {grid_sec, grid_ns, 16'd0};
+  assign tod_slewing    = slew_busy;
+  assign tod_generation = generation_reg;
+  assign step_done      = step_done_pipe_reg[STEP_DONE_DELAY-1];
+  assign pulse_skipped  = |out_skipped;
+  assign config_error   = interval_error | bound_error_reg | slew_error_reg | (|out_error);
 
 endmodule

@@ -30,8 +30,10 @@ module skd_tod_counter (
     output wire [47:0] time_sec,
     output wire [29:0] time_ns,
     output wire [15:0] time_frac,
+    output wire [ 3:0] time_subfine,     // carry of 12 frac[31:0] + digit into 2^32
     output wire        stepped,
     output wire        slewing,
+    output wire        slew_edge,        // stage 0: the increment starts or stops slewing
     output wire [31:0] slew_left
 );
 
@@ -143,6 +145,19 @@ module skd_tod_counter (
   // STEP FLAG, STAGES 5 TO 8
   reg [3:0] stepped_reg;
 
+  // SUBFINE CARRY, STAGES 1 TO 8
+  // No mark is issued before the first tick, so these start from zero
+  // instead of the values of their indices.
+  reg [23:0] frac_lo_d1_reg;
+  reg [3:0] sub_d1_reg;
+  reg [3:0] subfine_lo_reg;
+  reg [15:0] frac_mid_reg;
+  reg [3:0] subfine_reg[3:8];
+
+  // SLEW EDGES
+  reg slew_inc_reg;
+  reg slew_edge_reg;
+
   // INCREMENT SELECT
   // A starting slew brings its count less one, formed at the tick, so that
   // the countdown never decrements a value selected in the same cycle.
@@ -224,6 +239,22 @@ module skd_tod_counter (
   wire near_next = ~ns_wrap & (carry_hi_reg ? (ns_reg >= NS_NEAR_BEFORE - 30'd1) :
       (ns_reg >= NS_NEAR_BEFORE));
 
+  // SUBFINE CARRY
+  // 12 frac[31:0] + digit is formed in two 16-bit halves, and only its
+  // carry into 2^32 (0 to 11) is kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [19:0] subfine_lo_sum = {2'd0, frac_lo_d1_reg[15:0], 2'd0} + {1'd0, frac_lo_d1_reg[15:0], 3'd0} +
+      {16'd0, sub_d1_reg};
+  wire [19:0] subfine_hi_sum = {2'd0, frac_mid_reg, 2'd0} + {1'd0, frac_mid_reg, 3'd0} +
+      {16'd0, subfine_lo_reg};
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SLEW EDGES
+  // The increment selected here is that of index 17 ahead of the output.
+  // A start counts also when it replaces a running slew.
+  wire slew_inc = start_now | (slew_phase_reg != SLEW_IDLE);
+
   // SEGMENTS 3 AND 4: SECONDS
   wire [24:0] sec_lo_sum = {1'b0, sec_lo_reg} + {24'd0, carry_ns_reg};
 
@@ -253,6 +284,8 @@ module skd_tod_counter (
       frac16_d2_reg     <= frac16_at(LEAD - 3);
       frac16_d3_reg     <= frac16_at(LEAD - 4);
       stepped_reg       <= 4'd0;
+      slew_inc_reg      <= 1'b0;
+      slew_edge_reg     <= 1'b0;
     end else begin
       slew_phase_reg    <= slew_phase_next;
       slew_count_reg    <= slew_count_next;
@@ -285,6 +318,31 @@ module skd_tod_counter (
       frac16_d3_reg     <= frac16_d2_reg;
 
       stepped_reg       <= {stepped_reg[2:0], offset_switch};
+
+      slew_inc_reg      <= slew_inc;
+      slew_edge_reg     <= start_now | (slew_inc_reg & ~slew_inc);
+    end
+  end
+
+  integer subfine_stage;
+  always @(posedge clk) begin
+    if (rst) begin
+      frac_lo_d1_reg <= 24'd0;
+      sub_d1_reg     <= 4'd0;
+      subfine_lo_reg <= 4'd0;
+      frac_mid_reg   <= 16'd0;
+      for (subfine_stage = 3; subfine_stage <= 8; subfine_stage = subfine_stage + 1) begin
+        subfine_reg[subfine_stage] <= 4'd0;
+      end
+    end else begin
+      frac_lo_d1_reg <= frac_lo_reg;
+      sub_d1_reg     <= sub_reg;
+      subfine_lo_reg <= subfine_lo_sum[19:16];
+      frac_mid_reg   <= {frac_hi_reg[7:0], frac_lo_d1_reg[23:16]};
+      subfine_reg[3] <= subfine_hi_sum[19:16];
+      for (subfine_stage = 4; subfine_stage <= 8; subfine_stage = subfine_stage + 1) begin
+        subfine_reg[subfine_stage] <= subfine_reg[subfine_stage-1];
+      end
     end
   end
 
@@ -335,8 +393,10 @@ module skd_tod_counter (
       .sum_frac   (time_frac)
   );
 
-  assign stepped   = stepped_reg[3];
-  assign slewing   = (slew_phase_reg != SLEW_IDLE);
+  assign time_subfine = subfine_reg[8];
+  assign slew_edge = slew_edge_reg;
+  assign stepped = stepped_reg[3];
+  assign slewing = (slew_phase_reg != SLEW_IDLE);
   assign slew_left = slew_count_reg;
 
 endmodule

@@ -41,7 +41,11 @@ module skd_tod_grid (
     output wire [19:0] interval_us,
     output wire [19:0] interval_next_us,
     output wire        interval_changed,
-    output wire [63:0] epoch_number
+    output wire [63:0] epoch_number,
+    output wire [15:0] tick_tag,
+    output wire [15:0] next_tag,          // tag of the next grid time
+    output wire [15:0] next_sec,          // next grid time, seconds modulo 2^16
+    output wire [29:0] next_ns
 );
 
   localparam OUT_DELAY = 6;
@@ -197,6 +201,24 @@ module skd_tod_grid (
   reg out_tick_reg;
   reg out_change_reg;
 
+  // SIXTEEN-BIT TAGS
+  // Only the low 16 bits of the epoch number are needed, so E enters the
+  // product with its low 16 bits.
+  reg [15:0] tag_product_reg;
+  reg [15:0] tag_idx_reg;
+  reg [15:0] tag_sum_reg;
+  reg [15:0] hold_next_sec_reg;
+  reg [29:0] hold_next_ns_reg;
+  reg [15:0] hold_next_idx_reg;
+  reg [15:0] hold_next_eps_reg;
+  reg [15:0] next_product_reg;
+  reg [15:0] next_idx_d1_reg;
+  reg [15:0] next_sum_reg;
+  reg [15:0] out_tag16_reg;
+  reg [15:0] out_next_tag16_reg;
+  reg [15:0] out_next_sec_reg;
+  reg [29:0] out_next_ns_reg;
+
   // EPOCH NUMBER
   reg [4:0] mul_count_reg;
   reg [16:0] mul_eps_reg;
@@ -255,6 +277,11 @@ module skd_tod_grid (
   wire [7:0] event_product = event_sec[7:0] * event_eps[7:0];
   wire [7:0] event_tag = event_product[7:0] + event_idx[7:0];
   wire event_any = event_tick | stepped_s10_reg;
+
+  // The next grid point is read one cycle after the event, once a tick has
+  // moved it. It counts epochs with the E of the interval it starts.
+  wire [15:0] next_point_eps = (announce_reg && next_idx_reg == 17'd0) ? announce_eps_reg[15:0] :
+      active_eps_reg[15:0];
 
   // EPOCH NUMBER
   // The product is accumulated in carry-save form, one bit of E a cycle from
@@ -366,6 +393,20 @@ module skd_tod_grid (
       out_change_reg         <= 1'b0;
       mul_count_reg          <= 5'd0;
       epoch_number_reg       <= 64'd0;
+      tag_product_reg        <= 16'd0;
+      tag_idx_reg            <= 16'd0;
+      tag_sum_reg            <= 16'd0;
+      hold_next_sec_reg      <= 16'd0;
+      hold_next_ns_reg       <= RESET_NS;
+      hold_next_idx_reg      <= 16'd1;
+      hold_next_eps_reg      <= RESET_EPS[15:0];
+      next_product_reg       <= 16'd0;
+      next_idx_d1_reg        <= 16'd1;
+      next_sum_reg           <= 16'd1;
+      out_tag16_reg          <= 16'd0;
+      out_next_tag16_reg     <= 16'd1;
+      out_next_sec_reg       <= 16'd0;
+      out_next_ns_reg        <= RESET_NS;
     end else begin
       // INTERVAL WRITE
       decode_valid_reg <= interval_write;
@@ -518,8 +559,28 @@ module skd_tod_grid (
         out_us_reg      <= hold_us_reg;
         out_next_us_reg <= next_us_reg;
       end
-      out_tick_reg   <= tick_pipe_reg[OUT_DELAY-2];
+      out_tick_reg <= tick_pipe_reg[OUT_DELAY-2];
       out_change_reg <= change_pipe_reg[OUT_DELAY-2];
+
+      // SIXTEEN-BIT TAGS
+      tag_product_reg <= hold_sec_reg[15:0] * hold_eps_reg[15:0];
+      tag_idx_reg <= hold_idx_reg[15:0];
+      tag_sum_reg <= tag_product_reg + tag_idx_reg;
+      if (event_pipe_reg[0]) begin
+        hold_next_sec_reg <= next_sec_reg[15:0];
+        hold_next_ns_reg  <= next_ns_reg;
+        hold_next_idx_reg <= next_idx_reg[15:0];
+        hold_next_eps_reg <= next_point_eps;
+      end
+      next_product_reg <= hold_next_sec_reg * hold_next_eps_reg;
+      next_idx_d1_reg <= hold_next_idx_reg;
+      next_sum_reg <= next_product_reg + next_idx_d1_reg;
+      if (event_pipe_reg[OUT_DELAY-2]) begin
+        out_tag16_reg      <= tag_sum_reg;
+        out_next_tag16_reg <= next_sum_reg;
+        out_next_sec_reg   <= hold_next_sec_reg;
+        out_next_ns_reg    <= hold_next_ns_reg;
+      end
 
       // EPOCH NUMBER
       if (event_pipe_reg[0]) begin
@@ -571,5 +632,9 @@ module skd_tod_grid (
   assign interval_next_us  = out_next_us_reg;
   assign interval_changed  = out_change_reg;
   assign epoch_number      = epoch_number_reg;
+  assign tick_tag          = out_tag16_reg;
+  assign next_tag          = out_next_tag16_reg;
+  assign next_sec          = out_next_sec_reg;
+  assign next_ns           = out_next_ns_reg;
 
 endmodule

@@ -1,5 +1,7 @@
-// One pulse output: target tracking, issue decision and fine-delay code.
-module skd_tod_pulse (
+// One pulse output or link mark: target tracking, issue decision and fine-delay code.
+module skd_tod_pulse #(
+    parameter MARK = 0  // 1: a link mark, whose targets are loaded one at a time
+) (
     input wire clk,
     input wire rst,
 
@@ -29,6 +31,13 @@ module skd_tod_pulse (
     output wire        enable,
     output wire [31:0] skip_count,
     output wire        config_error,
+
+    // LINK MARK TARGET, GRID FRAME
+    input  wire        load_valid,
+    input  wire [15:0] load_sec,
+    input  wire [29:0] load_ns,
+    input  wire        tick,
+    output wire        before_tick, // the issued mark's tick had not come yet
 
     // OUTPUT
     output wire       skipped,
@@ -158,6 +167,19 @@ module skd_tod_pulse (
   reg big_s15_reg;
   reg issue_s15_reg;
 
+  // LINK MARK
+  // One mark waits in the stage while the previous one is examined. Each
+  // carries whether its tick has come, so that its tag can be chosen when
+  // it leaves.
+  reg stage_valid_reg;
+  reg [15:0] stage_sec_reg;
+  reg [29:0] stage_ns_reg;
+  reg stage_before_reg;
+  reg target_before_reg;
+  reg before_s14_reg;
+  reg before_s15_reg;
+  reg before_out_reg;
+
   // OUTPUT
   reg pulse_reg;
   reg [7:0] fine_reg;
@@ -211,6 +233,12 @@ module skd_tod_pulse (
   wire skip_now = pair_valid & (passed_s13_reg | (passed_s12_reg & stepped_pipe_reg[3]));
   wire issue_now = pair_valid & ~passed_s13_reg & passed_s12_reg & ~stepped_pipe_reg[3];
   wire advance = skip_now | issue_now;
+
+  // A mark target replaces no other, so only its load starts a new
+  // generation of compares. Toggling at its decision as well would let
+  // compares of the old target pass for the new one.
+  wire mark_mode = (MARK != 0);
+  wire mark_load = mark_mode & stage_valid_reg & ~enable_reg;
 
   // CODE
   // w K is formed from 9-bit by 9-bit partial products, which are placed at
@@ -301,6 +329,14 @@ module skd_tod_pulse (
       fine_reg                <= 8'd0;
       width_count_reg         <= 16'd0;
       skipped_reg             <= 1'b0;
+      stage_valid_reg         <= 1'b0;
+      stage_sec_reg           <= 16'd0;
+      stage_ns_reg            <= 30'd0;
+      stage_before_reg        <= 1'b0;
+      target_before_reg       <= 1'b0;
+      before_s14_reg          <= 1'b0;
+      before_s15_reg          <= 1'b0;
+      before_out_reg          <= 1'b0;
     end else begin
       // CONFIGURATION
       error_reg <= (period_write & ~period_ok) | (phase_ns_write & ~phase_ok) |
@@ -326,6 +362,10 @@ module skd_tod_pulse (
         enable_reg    <= write_data[0];
         start_reg     <= write_data[0] ? 3'd1 : 3'd0;
         start_sec_reg <= tod_sec;
+      end else if (mark_load) begin
+        enable_reg <= 1'b1;
+      end else if (mark_mode && advance) begin
+        enable_reg <= 1'b0;
       end else if (start_reg != 3'd0) begin
         start_reg <= (start_reg == 3'd4) ? 3'd0 : start_reg + 3'd1;
       end
@@ -340,11 +380,33 @@ module skd_tod_pulse (
         target_ns_reg   <= plus_ns_reg;
         target_frac_reg <= phase_frac_reg;
         generation_reg  <= ~generation_reg;
-      end else if (advance) begin
+      end else if (mark_load) begin
+        target_sec_reg  <= stage_sec_reg;
+        target_ns_reg   <= stage_ns_reg;
+        target_frac_reg <= 16'd0;
+        generation_reg  <= ~generation_reg;
+      end else if (advance && !mark_mode) begin
         target_sec_reg <= target_sec_reg + {15'd0, plus_wrap_reg};
         target_ns_reg  <= plus_ns_reg;
         generation_reg <= ~generation_reg;
       end
+
+      // LINK MARK
+      if (load_valid) begin
+        stage_valid_reg  <= mark_mode;
+        stage_sec_reg    <= load_sec;
+        stage_ns_reg     <= load_ns;
+        stage_before_reg <= ~tick;
+      end else begin
+        if (mark_load) begin
+          stage_valid_reg <= 1'b0;
+        end
+        stage_before_reg <= stage_before_reg & ~tick;
+      end
+      target_before_reg <= (mark_load ? stage_before_reg : target_before_reg) & ~tick;
+      before_s14_reg <= target_before_reg & ~tick;
+      before_s15_reg <= before_s14_reg & ~tick;
+      before_out_reg <= before_s15_reg & ~tick;
 
       // NEXT TARGET
       plus1_plain_reg <= plus_plain_lo[14:0];
@@ -443,5 +505,6 @@ module skd_tod_pulse (
   assign skipped      = skipped_reg;
   assign pulse        = pulse_reg & ~rst;
   assign fine         = fine_reg;
+  assign before_tick  = before_out_reg;
 
 endmodule

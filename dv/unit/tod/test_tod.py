@@ -1,4 +1,5 @@
 import random
+from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -43,7 +44,7 @@ CONTROL_SLEW = 4
 INPUTS = ("s_reg_req", "s_reg_write", "s_reg_addr", "s_reg_wdata", "s_ls_rd", "s_ls_wr", "s_ls_addr",
           "s_ls_wdata", "hist_rd_en", "hist_rd_addr", "loop_rate", "loop_rate_enable",
           "loop_step_valid", "loop_step_amount", "loop_slew_valid", "loop_slew_negative",
-          "loop_slew_count", "loop_slew_rem")
+          "loop_slew_count", "loop_slew_rem", "link_enable", "link_phase")
 
 
 def out_addr(index, field):
@@ -54,7 +55,10 @@ class TodBench:
     def __init__(self, dut):
         self.dut = dut
         self.n_out = int(dut.N_OUT.value)
-        self.model = TodModel(self.n_out)
+        self.n_fib = int(dut.N_FIB.value)
+        self.model = TodModel(self.n_out, self.n_fib)
+        self.link_phase = [0] * self.n_fib
+        self.link_enable = [False] * self.n_fib
         self.rows = []
         self.events = {"step_done": [], "step_refused": [], "config_error": [], "pulse_skipped": []}
         self.recording = False
@@ -86,7 +90,9 @@ class TodBench:
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.rst.value = 0
-        self.model = TodModel(self.n_out)
+        self.model = TodModel(self.n_out, self.n_fib)
+        self.link_phase = [0] * self.n_fib
+        self.link_enable = [False] * self.n_fib
         self.rows = []
         self.events = {key: [] for key in self.events}
         self.loop_trace = {}
@@ -118,6 +124,15 @@ class TodBench:
                 "pulse": [(pulse >> i) & 1 for i in range(self.n_out)],
                 "fine": [(fine >> (8 * i)) & 0xFF for i in range(self.n_out)],
                 "slewing": int(dut.tod_slewing.value),
+                "generation": int(dut.tod_generation.value),
+                "tick_tag": int(dut.tick_tag.value),
+                "mark": int(dut.fib_mark_pulse.value),
+                "mark_fine": int(dut.fib_mark_fine.value),
+                "mark_valid": int(dut.mark_valid.value),
+                "mark_tag": int(dut.mark_tag.value),
+                "mark_generation": int(dut.mark_generation.value),
+                "mark_slewing": int(dut.mark_slewing.value),
+                "mark_time": int(dut.mark_time.value),
             })
             for key in self.events:
                 if int(getattr(dut, key).value):
@@ -231,6 +246,59 @@ class TodBench:
         ack = await self.write(out_addr(index, "enable"), int(enable))
         self.model.add(ack, "out_enable", index, enable)
 
+    async def set_link(self, index, enable, phase=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.link_enable[index] = enable
+        if phase is not None:
+            self.link_phase[index] = phase
+        dut.link_enable.value = sum(int(on) << i for i, on in enumerate(self.link_enable))
+        dut.link_phase.value = sum(value << (30 * i) for i, value in enumerate(self.link_phase))
+        self.model.add(self.cycle, "link", index, enable, self.link_phase[index])
+
+    def marks(self, index):
+        """Marks of a port as seen at the ports: (pulse cycle, code, tag, generation, slewing, time)."""
+        found = []
+        for n, row in enumerate(self.rows):
+            if row["mark"] >> index & 1:
+                found.append([n, row["mark_fine"] >> (8 * index) & 0xFF])
+        valids = [n for n, row in enumerate(self.rows) if row["mark_valid"] >> index & 1]
+        for mark, valid in zip(found, valids):
+            row = self.rows[valid]
+            assert valid - mark[0] <= 8, f"port {index}: mark at {mark[0]} valid only at {valid}"
+            mark += [valid, row["mark_tag"] >> (16 * index) & 0xFFFF,
+                     row["mark_generation"] >> (8 * index) & 0xFF, row["mark_slewing"] >> index & 1,
+                     port_to_fine(row["mark_time"] >> (94 * index) & ((1 << 94) - 1))]
+        assert len(valids) in (len(found), len(found) - 1), (
+            f"port {index}: marks at {[m[0] for m in found]}, mark_valid at {valids}")
+        return [tuple(mark) for mark in found if len(mark) > 2]
+
+    def check_marks(self):
+        """Every port's marks against the model. The realized time is formed here from the
+        exact time of the pulse cycle and the code on fib_mark_fine."""
+        model = self.model
+        result = []
+        for index in range(self.n_fib):
+            got = self.marks(index)
+            want = [m for m in model.links[index].marks if m[0] + 7 < len(self.rows)]
+            assert [m[0] for m in got] == [m[0] for m in want], (
+                f"port {index}: marks at {[m[0] for m in got]}, expected {[m[0] for m in want]}")
+            for mark, expected in zip(got, want):
+                cycle, code, valid, tag, generation, slewing, realized = mark
+                exact = model.exact[cycle]
+                assert (exact.numerator << 16) // exact.denominator == port_to_fine(self.rows[cycle]["time"]), (
+                    f"cycle {cycle}: the model's exact time is not the time read")
+                own = ((exact + code * Fraction(25, 12) / 256) * 2**16).__floor__()
+                assert code == expected[1], f"port {index} mark {cycle}: code {code}, expected {expected[1]}"
+                assert valid == cycle + 7, f"port {index} mark {cycle}: mark_valid at {valid}"
+                assert realized == own, (
+                    f"port {index} mark {cycle}: time {realized}, expected {own} (code {code})")
+                assert (tag, generation, slewing) == expected[2:5], (
+                    f"port {index} mark {cycle}: tag, generation, slewing {(tag, generation, slewing)}, "
+                    f"expected {expected[2:5]}")
+            result.append(got)
+        return result
+
     async def ls_read(self, word):
         dut = self.dut
         await FallingEdge(dut.clk)
@@ -253,7 +321,7 @@ class TodBench:
 
     # CHECK
     def check(self, fields=("time", "tick", "grid", "tag", "interval", "next", "changed", "pulse",
-                            "fine")):
+                            "fine", "generation", "tick_tag")):
         cycles = len(self.rows)
         expected = self.model.run(cycles, self.loop_rate_at)
         for n in range(cycles):
@@ -279,6 +347,7 @@ class TodBench:
                           if m - 2 < cycles})
         assert self.events["pulse_skipped"] == skipped, (
             f"skips at {self.events['pulse_skipped']}, expected {skipped}")
+        self.check_marks()
         return expected
 
     @staticmethod
@@ -1028,3 +1097,210 @@ async def step_spacing_random(dut):
     expected = check_spacing(bench, requests)
     assert spacing_decides(expected, requests) >= 1
     assert len(bench.events["step_done"]) == 10
+
+
+# LINK MARKS
+# Each case runs the bench against the model (bench.check, which also
+# forms every mark's realized time from the exact time of its pulse cycle
+# and the code read on fib_mark_fine) and then checks the case's own rule
+# on the marks seen at the ports.
+
+def mark_offsets(bench, index):
+    """(pulse cycle, mark_time - grid time of its tag's tick, tag) for each mark of a port."""
+    ticks = [n for n, row in enumerate(bench.rows) if row["tick"]]
+    result = []
+    for cycle, _, _, tag, _, _, realized in bench.marks(index):
+        owner = [n for n in ticks if bench.rows[n]["tick_tag"] == tag]
+        assert owner, f"mark at {cycle}: no tick with tag {tag}"
+        grid = port_to_fine(bench.rows[owner[-1]]["grid"])
+        result.append((cycle, realized - grid, tag))
+    return result
+
+
+@cocotb.test()
+async def link_marks_period_and_phase(dut):
+    """Marks at grid time + phase every tick, at 10 us and after a change to 20 us."""
+    bench = await make_bench(dut, 200000)
+    await bench.set_link(0, True, 1234)
+    await bench.set_link(1, True, 0)
+    for _ in range(5):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    for index, phase in ((0, 1234), (1, 0)):
+        offsets = mark_offsets(bench, index)
+        assert len(offsets) >= 3, f"port {index}: marks {offsets}"
+        for cycle, offset, _ in offsets:
+            # the realized time lies within half a code step of the target
+            assert abs(offset - (phase << 16)) <= 300, f"port {index} mark {cycle}: offset {offset}"
+        cycles = [cycle for cycle, _, _ in offsets]
+        assert all(4799 <= b - a <= 4801 for a, b in zip(cycles, cycles[1:])), f"period {cycles}"
+        tags = [tag for _, _, tag in offsets]
+        assert all(b == (a + 1) & 0xFFFF for a, b in zip(tags, tags[1:])), f"tags {tags}"
+
+    # 20 us from the whole second on, which a step brings near
+    await bench.set_interval(20)
+    await near_second(bench, intervals=99_996 - int(dut.tick_tag.value))
+    await wait_change(bench, 8)
+    change = bench.cycle
+    for _ in range(4):
+        await bench.wait_tick()
+    await bench.set_link(0, True, 15000)
+    phase_set = bench.cycle
+    for _ in range(4):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    offsets = [item for item in mark_offsets(bench, 1) if item[0] > change + 10]
+    cycles = [cycle for cycle, _, _ in offsets]
+    assert len(cycles) >= 5 and all(9599 <= b - a <= 9601 for a, b in zip(cycles, cycles[1:])), \
+        f"period at 20 us {cycles}"
+    # The write follows a tick, so the marks of that tick and the next one
+    # keep the old phase, and the next tick samples the new phase for the
+    # mark of the tick after it.
+    after = [item for item in mark_offsets(bench, 0) if item[0] > phase_set]
+    assert len(after) == 4, after
+    assert all(abs(offset - (1234 << 16)) <= 300 for _, offset, _ in after[:2]), after
+    assert all(abs(offset - (15000 << 16)) <= 300 for _, offset, _ in after[2:]), after
+
+
+@cocotb.test()
+async def link_mark_phase_limit(dut):
+    """A phase at or above the interval issues no mark, one just below it does."""
+    bench = await make_bench(dut, 80000)
+    await bench.set_link(0, True, 10000)
+    await bench.set_link(1, True, 9999)
+    for _ in range(5):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert bench.marks(0) == [], "a mark with the phase at the interval"
+    offsets = mark_offsets(bench, 1)
+    assert len(offsets) >= 3 and all(abs(o - (9999 << 16)) <= 300 for _, o, _ in offsets), offsets
+
+
+async def wait_until(bench, cycle):
+    """Returns in the falling edge before cycle, so that set_link drives in cycle."""
+    while bench.cycle < cycle - 1:
+        await FallingEdge(bench.dut.clk)
+
+
+@cocotb.test()
+async def link_enable_at_tick(dut):
+    """Enable and phase are sampled in the cycle of a tick and set the next tick's mark."""
+    bench = await make_bench(dut, 80000)
+    await bench.wait_tick()
+    first = await bench.wait_tick() + 4800
+    # port 0 is enabled in the tick cycle itself and port 1 one cycle later,
+    # and at a later tick port 1 is disabled in the tick cycle and port 0 a
+    # cycle later, so port 0 gives two marks more
+    await wait_until(bench, first)
+    await bench.set_link(0, True, 500)
+    await bench.set_link(1, True, 500)
+    last = first + 3 * 4800
+    await wait_until(bench, last)
+    await bench.set_link(1, False)
+    await bench.set_link(0, False)
+    for _ in range(3):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert bench.rows[first]["tick"] and bench.rows[last]["tick"], "ticks not where expected"
+    marks = [[cycle for cycle, *_ in bench.marks(index)] for index in range(2)]
+    assert len(marks[0]) == 4 and len(marks[1]) == 2, f"marks {marks}"
+    assert marks[0][0] > first + 4800 and marks[0][-1] > last + 4800, f"marks {marks}"
+
+
+@cocotb.test()
+async def link_mark_jumped_by_step(dut):
+    """A remainder step that jumps a mark's time leaves that mark out, without pulse_skipped."""
+    bench = await make_bench(dut, 80000)
+    await bench.set_link(0, True, 3000)
+    await bench.set_link(1, True, 7000)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    # 5 us applied at the next tick: port 0's mark at +3 us is jumped, port 1's is not
+    await bench.loop_step(amount(0, 5000, 0))
+    for _ in range(4):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert len(bench.events["step_done"]) == 1
+    done = bench.events["step_done"][0]
+    tags = [[tag for *_, tag in mark_offsets(bench, index)] for index in range(2)]
+    step_tag = bench.rows[done]["tick_tag"]
+    assert step_tag not in tags[0], f"jumped mark issued, tags {tags[0]}"
+    assert step_tag in tags[1], f"mark after the step missing, tags {tags[1]}"
+    assert bench.events["pulse_skipped"] == []
+
+
+@cocotb.test()
+async def link_mark_time_and_code(dut):
+    """Realized times over many codes, with a rate and a slew moving the subfine phase."""
+    bench = await make_bench(dut, 200000)
+    random.seed(31)
+    await bench.set_rate(0x12345678)
+    await bench.set_bound(BOUND_CAP)
+    for _ in range(2):
+        await bench.wait_tick()
+    await bench.host_slew(2000, 12345, True)
+    for count in range(14):
+        await bench.set_link(count % 2, True, random.randrange(0, 10000))
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    codes = {code for index in range(2) for _, code, *_ in bench.marks(index)}
+    assert len(codes) >= 8, f"codes {codes}"
+
+
+@cocotb.test()
+async def generation_counts(dut):
+    """tod_generation counts steps and the start and end of every slew."""
+    bench = await make_bench(dut, 120000)
+    await bench.set_bound(BOUND_CAP)
+    await bench.wait_tick()
+    await bench.wait_tick()
+    await bench.host_slew(100, 55, False)
+    await bench.wait_tick()
+    await bench.wait_cycles(400)
+    await bench.loop_step(amount(0, 300, 7))
+    await bench.wait_tick()
+    await bench.wait_tick()
+    # a slew that replaces a running one counts its start only
+    await bench.host_slew(6000, 0, True)
+    await bench.wait_tick()
+    await bench.loop_slew(10, 5, False)
+    await bench.wait_tick()
+    await bench.wait_cycles(200)
+    await bench.host_step(1, 2, 3, 4)
+    for _ in range(3):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check(fields=("time", "tick", "grid", "generation", "tick_tag", "slewing"))
+    changes = [(n, row["generation"]) for n, row in enumerate(bench.rows)
+               if n and row["generation"] != bench.rows[n - 1]["generation"]]
+    # two steps, three slew starts and two slew ends
+    assert bench.rows[-1]["generation"] == 7, f"generation changes {changes}"
+    done = bench.events["step_done"]
+    assert len(done) == 2
+    for cycle in done:
+        assert bench.rows[cycle + 7]["generation"] == bench.rows[cycle + 6]["generation"] + 1, \
+            f"no change at the step of tick {cycle}: {changes}"
+
+
+@cocotb.test()
+async def tick_tag_across_ticks(dut):
+    """tick_tag is the low 16 bits of the epoch number, changing with epoch_tick."""
+    bench = await make_bench(dut, 80000)
+    await bench.host_step(0, 65530, 0, 0)
+    for _ in range(8):
+        tick = await bench.wait_tick()
+        await bench.wait_cycles(1)
+        row = bench.rows
+        assert row[tick]["tick_tag"] != row[tick - 1]["tick_tag"], f"tick_tag unchanged at {tick}"
+        await bench.wait_cycles(45)
+        number = await bench.ls_read(3)
+        assert int(dut.tick_tag.value) == number & 0xFFFF, (int(dut.tick_tag.value), number)
+    bench.check()
+    tags = [row["tick_tag"] for row in bench.rows if row["tick"]]
+    assert 0xFFFF in tags and tags[-1] < 10, f"tags {tags}"

@@ -19,6 +19,10 @@ SLEW_LEAD = 8          # a slew or bound acked at a is pending for ticks at a + 
 SLEW_FALL = 15        # tod_slewing falls at C + 15 + n for a slew taken at C
 ENABLE_FIRST = 12      # an output enabled at ack a is examined from index a + 12
 DECIDE_GAP = 6         # after a decision at m the next target is examined from m + 6
+MARK_LOAD = 7          # a mark staged at tick N can be loaded from cycle N + 7
+MARK_FREE = 2          # ... and from m - 2 after the port's decision at m
+MARK_EXAMINE = 9       # a mark loaded in cycle L is examined from index L + 9
+MARK_DELAY = 7         # mark_valid follows the cycle of its pulse by 7 cycles
 
 
 def to_fine(t):
@@ -67,11 +71,22 @@ class Output:
         self.skip_log = []
 
 
+class Link:
+    def __init__(self):
+        self.enable = False
+        self.phase = 0
+        self.stages = []            # (target, staged at tick)
+        self.target = None          # (target, staged at tick, examined from)
+        self.free_from = 0          # first cycle in which a mark can be loaded
+        self.marks = []             # (cycle, code, tag, generation, slewing, time)
+
+
 class TodModel:
     """Cycle model of skd_tod, driven by the input events of a run."""
 
-    def __init__(self, n_out):
+    def __init__(self, n_out, n_fib=0):
         self.n_out = n_out
+        self.n_fib = n_fib
         self.events = {}
 
     # INPUT EVENTS (cycle of the ack, or of the loop strobe)
@@ -119,6 +134,11 @@ class TodModel:
         self.counts = {"step_done": [], "step_refused": [], "config_error": [], "interval_changed": [],
                        "ticks": []}
         self.outputs = [Output() for _ in range(self.n_out)]
+        self.links = [Link() for _ in range(self.n_fib)]
+        self.generation = 0
+        self.inc_slewed = False        # the increment of the previous index was slewed
+        self.tag16_out = 0
+        self.exact = []                # T(n) in ns, exact
         self.slewing_busy = False
         self.slewing_until = -1        # last cycle of a taken slew
         self.slew_requests = []        # cycles from which a request is pending
@@ -143,16 +163,25 @@ class TodModel:
                 self.idx_next = (self.idx_next + shift_q) % self.eps
                 self.grid_out = self.g_cur
                 self.tag_out = self.tag_of(self.g_cur, self.idx_cur, self.eps)
+                self.tag16_out = self.tag16_of(self.g_cur, self.idx_cur, self.eps)
+            slew_started = False
             if n in self.inc_sched:
                 self.inc_rate, self.inc_bound, slew = self.inc_sched.pop(n)
                 if slew is not None:
                     count, rem, neg = slew
                     self.slew_state = ["bound" if count else "rem", count, neg, rem]
                     self.slew_rem_keep = (rem, neg)
+                    slew_started = True
+            # generation: a step showing, a slew's first and first unslewed increment
+            slewed = self.slew_state is not None
+            self.generation += int(n in stepped_index) + int(slew_started)
+            self.generation += int(self.inc_slewed and not slewed)
+            self.inc_slewed = slewed
             free_fine = to_fine(self.free)
             grid_frame = free_fine + self.off_grid
             t_fine = grid_frame + self.off_shift
             visible.append((t_fine, grid_frame))
+            self.exact.append(self.free + Fraction(self.off_grid + self.off_shift, 2**16))
             row = {"time": fine_to_port(t_fine), "tick": 0, "changed": 0}
             # tick
             if t_fine >= self.g_next * 2**16:
@@ -160,6 +189,11 @@ class TodModel:
                 self.counts["ticks"].append(n)
                 self.on_tick(n, loop_rate)
                 row["changed"] = self.changed_now
+                self.stage_marks(n)
+            row["generation"] = self.generation & 0xFF
+            row["tick_tag"] = self.tag16_out
+            row["next_tag"] = self.next_tag16()
+            row["mark"] = [0] * self.n_fib
             row["grid"] = self.grid_out
             row["tag"] = self.tag_out
             row["interval"] = self.iv_out
@@ -172,6 +206,7 @@ class TodModel:
             self.visible = visible
             if n >= 1:
                 self.step_outputs(n - 1, visible, stepped_index, out)
+                self.step_marks(n - 1, visible, stepped_index, out)
             # increment of index n
             inc = P * (1 + Fraction(self.inc_rate, 2**48))
             if self.slew_state is not None:
@@ -187,6 +222,58 @@ class TodModel:
             self.free += inc
 
         return out[:cycles]
+
+    @staticmethod
+    def tag16_of(grid_ns, idx, eps):
+        sec = grid_ns // NS_PER_SEC
+        return (sec * eps + idx) & 0xFFFF
+
+    def next_tag16(self):
+        eps = self.announced[1] if self.announced is not None and self.idx_next == 0 else self.eps
+        return self.tag16_of(self.g_next, self.idx_next, eps)
+
+    # LINK MARKS
+    def ev_link(self, n, index, enable, phase):
+        self.links[index].enable = enable
+        self.links[index].phase = phase
+
+    def stage_marks(self, n):
+        # At tick N, the mark of the next tick: next grid time + phase, if
+        # the port is enabled and the phase is below the next interval.
+        for link in self.links:
+            if link.enable and link.phase < self.next_out * 1000:
+                target = ((self.g_next + link.phase) << 16) - self.off_shift
+                link.stages.append((target, n))
+
+    def step_marks(self, m, visible, stepped_index, out):
+        for index, link in enumerate(self.links):
+            # The stage holds the latest mark staged by cycle L - 1 of its load
+            # L, and a later tick's mark replaces one not yet loaded.
+            if link.target is None and link.stages:
+                load = max(link.free_from, link.stages[0][1] + MARK_LOAD)
+                if load <= m + MARK_LOAD + 1:
+                    ready = [stage for stage in link.stages if stage[1] + MARK_LOAD <= load]
+                    target, staged = ready[-1]
+                    link.stages = [stage for stage in link.stages if stage[1] + MARK_LOAD > load]
+                    link.target = (target, staged, load + MARK_EXAMINE)
+            if link.target is None or m < link.target[2]:
+                continue
+            target, staged, _ = link.target
+            e_m = 512 * (target - visible[m][1]) + P_FINE
+            e_n = 512 * (target - visible[m + 1][1]) + P_FINE
+            if e_m < 0 or (e_n < 0 and (m + 1) in stepped_index):
+                link.target = None
+                link.free_from = m - MARK_FREE
+            elif e_n < 0:
+                code = fine_code(e_m)
+                seen = any(staged < tick <= m for tick in self.counts["ticks"])
+                tag = out[m]["tick_tag"] if seen else out[m]["next_tag"]
+                exact = self.exact[m] + code * P / 256
+                realized = to_fine(exact)
+                link.marks.append((m, code, tag, out[m]["generation"], out[m]["slewing"], realized))
+                out[m]["mark"][index] = 1
+                link.target = None
+                link.free_from = m - MARK_FREE
 
     @staticmethod
     def tag_of(grid_ns, idx, eps):
@@ -214,6 +301,7 @@ class TodModel:
             self.g_next = self.g_cur + self.interval * 1000
         self.grid_out = self.g_cur
         self.tag_out = self.tag_of(self.g_cur, self.idx_cur, self.eps)
+        self.tag16_out = self.tag16_of(self.g_cur, self.idx_cur, self.eps)
         self.iv_out = self.interval
         announce = (self.pend_interval is not None and n >= self.pend_interval[2]
                     and self.idx_next == 0)
