@@ -36,8 +36,8 @@ DESIGN_FILES  := rtl/skd_gnssdo.f
 MACRO_FILES   := rtl/macros/skd_macros.f
 MACRO_DEFINE  := SKD_RAM_MACROS
 BUILDS        := large small
-BUILD_large   := N_IN=16 N_OUT=8 N_TAU=17
-BUILD_small   := N_IN=4 N_OUT=2 N_TAU=11
+BUILD_large   := N_IN=16 N_OUT=8 N_TAU=17 N_FIB=4
+BUILD_small   := N_IN=4 N_OUT=2 N_TAU=11 N_FIB=2
 
 # LIBRARY BLOCKS
 # The shared blocks are also linted on their own, at sizes that tile the
@@ -211,3 +211,4 @@ endif
 
 include $(sort $(wildcard tools/*.mk))
 include ucode/ucode.mk
+-include formal/model/model.mk

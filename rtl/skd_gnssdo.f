@@ -6,6 +6,7 @@ rtl/tod/skd_tod_counter.v
 rtl/tod/skd_tod_div12.v
 rtl/tod/skd_tod_grid.v
 rtl/tod/skd_tod_inc.v
+rtl/tod/skd_tod_link.v
 rtl/tod/skd_tod_offset.v
 rtl/tod/skd_tod_pulse.v
 rtl/tod/skd_tod_regs.v
@@ -59,6 +60,26 @@ rtl/ens/skd_ens_check.v
 rtl/ens/skd_ens_host.v
 rtl/srv/skd_srv.v
 rtl/srv/skd_srv_spi.v
+rtl/twt/skd_twt.v
+rtl/twt/skd_twt_bound.v
+rtl/twt/skd_twt_cal.v
+rtl/twt/skd_twt_cal_parts.v
+rtl/twt/skd_twt_crc.v
+rtl/twt/skd_twt_engine.v
+rtl/twt/skd_twt_engine_add.v
+rtl/twt/skd_twt_engine_delay.v
+rtl/twt/skd_twt_engine_diff.v
+rtl/twt/skd_twt_engine_mul.v
+rtl/twt/skd_twt_engine_sample.v
+rtl/twt/skd_twt_link.v
+rtl/twt/skd_twt_markq.v
+rtl/twt/skd_twt_pair.v
+rtl/twt/skd_twt_port.v
+rtl/twt/skd_twt_regs.v
+rtl/twt/skd_twt_rx.v
+rtl/twt/skd_twt_tadd.v
+rtl/twt/skd_twt_tcmp.v
+rtl/twt/skd_twt_tx.v
 rtl/csr/skd_csr.v
 rtl/csr/skd_csr_axil.v
 rtl/csr/skd_csr_stream.v

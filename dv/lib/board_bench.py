@@ -100,7 +100,7 @@ class TdcDriver:
         self.interpolators = interpolators
         self.frontends = frontends
         self.n_in = n_in
-        self.n_ch = n_in + 2
+        self.n_ch = len(dut.tdc_valid)
         self.b_channel = n_in + 1
         self.oscillator_b = oscillator_b
         self.next_b_edge = 0

@@ -18,6 +18,8 @@ RESET_LEVELS = (
     ResetLevel("lbk_pulse", 0, 1, None),
     ResetLevel("fe_cal_sel", 0, 1, None),
     ResetLevel("lbk_sel", 0, 1, "lbk_pulse"),
+    ResetLevel("fib_mark_pulse", 0, 1, None),
+    ResetLevel("m_fib_tx_valid", 0, 1, None),
     ResetLevel("dac_cs_n", 1, 1, None),
     ResetLevel("dac_sclk", 0, 1, None),
 
@@ -27,6 +29,7 @@ RESET_LEVELS = (
     # Time of day, Pulse outputs, and loopback calibration, Injection schedule
     ResetLevel("pps_fine", 0, 1, "pps_pulse"),
     ResetLevel("lbk_fine", 0, 1, "lbk_pulse"),
+    ResetLevel("fib_mark_fine", 0, 1, "fib_mark_pulse"),
 
     # irq is registered (host interface, Interrupts), and every register
     # takes its reset value at the first edge that samples rst.

@@ -16,6 +16,7 @@ ALU = 0x1C00
 AVAR = 0x2000
 ENS = 0x2400
 SRV = 0x2800
+TWT = 0x2C00
 
 BUILD_TAUS = {4: 11, 16: 17}
 
@@ -27,11 +28,13 @@ class TopBench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.n_ch = len(dut.tdc_valid)
-        self.n_in = self.n_ch - 2
+        self.n_fib = len(dut.fib_mark_pulse)
+        self.n_in = self.n_ch - 2 - self.n_fib
         self.n_out = len(dut.pps_pulse)
         self.n_tau = BUILD_TAUS[self.n_in]
         self.gnss_channel = self.n_in
         self.b_channel = self.n_in + 1
+        self.fiber_channels = list(range(self.n_in + 2, self.n_ch))
         self.cycles = Cycles(dut)
         start_clock(dut.clk)
         start_watchdog(dut.clk, watchdog)
@@ -39,6 +42,13 @@ class TopBench:
         dut.tdc_valid.value = 0
         dut.tdc_code.value = 0
         dut.m_axis_tready.value = 0
+        # fiber ports idle: no receive traffic, transmit always ready
+        dut.m_fib_tx_ready.value = (1 << self.n_fib) - 1
+        dut.s_fib_rx_valid.value = 0
+        dut.s_fib_rx_data.value = 0
+        dut.s_fib_rx_first.value = 0
+        dut.s_fib_rx_last.value = 0
+        dut.s_fib_rx_error.value = 0
         self.host = AxiLiteMaster(dut, self.cycles, self.rng, max_delay)
 
     async def reset(self, cycles=4):

@@ -11,8 +11,8 @@ RANDOM_START   = $(sort $(basename $(notdir $(filter %.v,$(shell cat rtl/skd_gns
 TIMEOUT       := 900
 
 ifeq ($(VARIANT),small)
-PARAMS := N_IN=4 N_OUT=2 N_TAU=11
+PARAMS := N_IN=4 N_OUT=2 N_TAU=11 N_FIB=2
 endif
 ifeq ($(VARIANT),large)
-PARAMS := N_IN=16 N_OUT=8 N_TAU=17
+PARAMS := N_IN=16 N_OUT=8 N_TAU=17 N_FIB=4
 endif

@@ -11,6 +11,17 @@ public_flat_rd -module "skd_gnssdo" -var "lbk_fine"
 public_flat_rd -module "skd_gnssdo" -var "lbk_sel"
 public_flat_rd -module "skd_gnssdo" -var "pps_pulse"
 public_flat_rd -module "skd_gnssdo" -var "pps_fine"
+public_flat_rd -module "skd_gnssdo" -var "fib_mark_pulse"
+public_flat_rd -module "skd_gnssdo" -var "fib_mark_fine"
+public_flat_rd -module "skd_gnssdo" -var "m_fib_tx_valid"
+public_flat_rw -module "skd_gnssdo" -var "m_fib_tx_ready"
+public_flat_rd -module "skd_gnssdo" -var "m_fib_tx_data"
+public_flat_rd -module "skd_gnssdo" -var "m_fib_tx_last"
+public_flat_rw -module "skd_gnssdo" -var "s_fib_rx_valid"
+public_flat_rw -module "skd_gnssdo" -var "s_fib_rx_data"
+public_flat_rw -module "skd_gnssdo" -var "s_fib_rx_first"
+public_flat_rw -module "skd_gnssdo" -var "s_fib_rx_last"
+public_flat_rw -module "skd_gnssdo" -var "s_fib_rx_error"
 public_flat_rd -module "skd_gnssdo" -var "dac_sclk"
 public_flat_rd -module "skd_gnssdo" -var "dac_mosi"
 public_flat_rd -module "skd_gnssdo" -var "dac_cs_n"

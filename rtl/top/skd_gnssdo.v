@@ -4,24 +4,38 @@
 module skd_gnssdo #(
     parameter N_IN  = 16,
     parameter N_OUT = 8,
-    parameter N_TAU = 17
+    parameter N_TAU = 17,
+    parameter N_FIB = 4
 ) (
     input wire clk,
     input wire rst,
 
     // INTERPOLATORS AND FRONT ENDS
-    input  wire [                N_IN+1:0] tdc_valid,
-    input  wire [(N_IN+2)*`SKD_CODE_W-1:0] tdc_code,
-    output wire [                N_IN+1:0] fe_cal_sel,
+    input  wire [                N_IN+N_FIB+1:0] tdc_valid,
+    input  wire [(N_IN+2+N_FIB)*`SKD_CODE_W-1:0] tdc_code,
+    output wire [                N_IN+N_FIB+1:0] fe_cal_sel,
 
     // LOOPBACK INJECTION
     output wire                   lbk_pulse,
     output wire [`SKD_CODE_W-1:0] lbk_fine,
-    output wire [       N_IN+1:0] lbk_sel,
+    output wire [ N_IN+N_FIB+1:0] lbk_sel,
 
     // PULSE OUTPUTS
     output wire [            N_OUT-1:0] pps_pulse,
     output wire [N_OUT*`SKD_CODE_W-1:0] pps_fine,
+
+    // FIBER PORTS
+    output wire [            N_FIB-1:0] fib_mark_pulse,
+    output wire [N_FIB*`SKD_CODE_W-1:0] fib_mark_fine,
+    output wire [            N_FIB-1:0] m_fib_tx_valid,
+    input  wire [            N_FIB-1:0] m_fib_tx_ready,
+    output wire [N_FIB*`SKD_BYTE_W-1:0] m_fib_tx_data,
+    output wire [            N_FIB-1:0] m_fib_tx_last,
+    input  wire [            N_FIB-1:0] s_fib_rx_valid,
+    input  wire [N_FIB*`SKD_BYTE_W-1:0] s_fib_rx_data,
+    input  wire [            N_FIB-1:0] s_fib_rx_first,
+    input  wire [            N_FIB-1:0] s_fib_rx_last,
+    input  wire [            N_FIB-1:0] s_fib_rx_error,
 
     // EFC DAC
     output wire dac_sclk,
@@ -58,7 +72,7 @@ module skd_gnssdo #(
     output wire irq
 );
 
-  localparam N_CH = N_IN + 2;
+  localparam N_CH = N_IN + 2 + N_FIB;
   localparam N_WIN = `SKD_NUM_UNIT_WIN;
 
   // TIME BASE
@@ -183,6 +197,33 @@ module skd_gnssdo #(
   // INTERRUPT EVENTS
   wire [           `SKD_IRQ_W-1:0] irq_events;
 
+  // LINK MARKS (tod to twt)
+  wire [                N_FIB-1:0] mark_valid;
+  wire [     N_FIB*`SKD_TAG_W-1:0] mark_tag;
+  wire [     N_FIB*`SKD_GEN_W-1:0] mark_generation;
+  wire [                N_FIB-1:0] mark_slewing;
+  wire [    N_FIB*`SKD_TIME_W-1:0] mark_time;
+  wire [                N_FIB-1:0] link_enable;
+  wire [   N_FIB*`SKD_PHASE_W-1:0] link_phase;
+  wire [           `SKD_GEN_W-1:0] tod_generation;
+  wire [           `SKD_TAG_W-1:0] tick_tag;
+
+  // RECEIVE MARKS AND DELIVERY BOUND (tsc to twt)
+  wire                             fib_valid;
+  wire [           `SKD_FIB_W-1:0] fib_port;
+  wire [          `SKD_TIME_W-1:0] fib_time;
+  wire [      `SKD_STEP_GEN_W-1:0] fib_generation;
+  wire [         `SKD_BOUND_W-1:0] delivery_bound;
+  wire [      `SKD_STEP_GEN_W-1:0] step_generation;
+
+  // GNSS READINGS (gref and pm to twt)
+  wire [                      1:0] gnss_mode;
+  wire                             reading_valid;
+  wire [           `SKD_TAG_W-1:0] reading_tag;
+  wire [          `SKD_DIFF_W-1:0] reading_value;
+  wire [           `SKD_GEN_W-1:0] reading_generation;
+  wire                             reading_usable;
+
   // B's epoch record is used by its coarse count and fine time only.
   wire                             unused_bedge_time = ^bedge_time;
 
@@ -191,7 +232,8 @@ module skd_gnssdo #(
 
   // TIME OF DAY
   skd_tod #(
-      .N_OUT(N_OUT)
+      .N_OUT(N_OUT),
+      .N_FIB(N_FIB)
   ) u_tod (
       .clk               (clk),
       .rst               (rst),
@@ -217,6 +259,17 @@ module skd_gnssdo #(
       .loop_slew_rem     (loop_slew_rem),
       .pps_pulse         (pps_pulse),
       .pps_fine          (pps_fine),
+      .fib_mark_pulse    (fib_mark_pulse),
+      .fib_mark_fine     (fib_mark_fine),
+      .link_enable       (link_enable),
+      .link_phase        (link_phase),
+      .mark_valid        (mark_valid),
+      .mark_tag          (mark_tag),
+      .mark_generation   (mark_generation),
+      .mark_slewing      (mark_slewing),
+      .mark_time         (mark_time),
+      .tod_generation    (tod_generation),
+      .tick_tag          (tick_tag),
       .step_done         (irq_events[`SKD_IRQ_STEP_DONE]),
       .step_refused      (irq_events[`SKD_IRQ_STEP_REFUSED]),
       .pulse_skipped     (irq_events[`SKD_IRQ_PULSE_SKIPPED]),
@@ -239,7 +292,8 @@ module skd_gnssdo #(
 
   // CAPTURE, MERGE, STAMP, REORDER AND ROUTING
   skd_tsc #(
-      .N_IN(N_IN)
+      .N_IN (N_IN),
+      .N_FIB(N_FIB)
   ) u_tsc (
       .clk               (clk),
       .rst               (rst),
@@ -251,6 +305,7 @@ module skd_gnssdo #(
       .grid_time         (grid_time),
       .cal_active        (cal_active),
       .time_step         (irq_events[`SKD_IRQ_STEP_DONE]),
+      .step_generation   (step_generation),
       .hist_rd_en        (hist_rd_en),
       .hist_rd_addr      (hist_rd_addr),
       .hist_rd_data      (hist_rd_data),
@@ -297,6 +352,11 @@ module skd_gnssdo #(
       .m_rec_time        (rec_time),
       .m_rec_channel     (rec_channel),
       .m_rec_flags       (rec_flags),
+      .m_fib_valid       (fib_valid),
+      .m_fib_port        (fib_port),
+      .m_fib_time        (fib_time),
+      .m_fib_generation  (fib_generation),
+      .delivery_bound    (delivery_bound),
       .capture_drop      (irq_events[`SKD_IRQ_CAPTURE_DROP]),
       .s_reg_req         (reg_req[`SKD_WIN_TSC-1]),
       .s_reg_write       (reg_write),
@@ -309,7 +369,8 @@ module skd_gnssdo #(
 
   // CODE-DENSITY CALIBRATION AND FINE TIME
   skd_dnl #(
-      .N_IN(N_IN)
+      .N_IN (N_IN),
+      .N_FIB(N_FIB)
   ) u_dnl (
       .clk            (clk),
       .rst            (rst),
@@ -345,7 +406,8 @@ module skd_gnssdo #(
 
   // LOOPBACK CALIBRATION AND LATENCY CORRECTION
   skd_lbk #(
-      .N_IN(N_IN)
+      .N_IN (N_IN),
+      .N_FIB(N_FIB)
   ) u_lbk (
       .clk               (clk),
       .rst               (rst),
@@ -419,6 +481,7 @@ module skd_gnssdo #(
       .m_ref_offset  (ref_offset),
       .m_ref_time    (ref_time),
       .program_start (program_start),
+      .gnss_mode     (gnss_mode),
       .lock_event    (irq_events[`SKD_IRQ_LOCK]),
       .holdover_event(irq_events[`SKD_IRQ_HOLDOVER]),
       .s_reg_req     (reg_req[`SKD_WIN_GREF-1]),
@@ -437,33 +500,41 @@ module skd_gnssdo #(
 
   // PHASE MEASUREMENT
   skd_pm u_pm (
-      .clk            (clk),
-      .rst            (rst),
-      .s_ref_valid    (ref_valid),
-      .s_ref_coarse   (ref_coarse),
-      .s_ref_offset   (ref_offset),
-      .s_ref_time     (ref_time),
-      .s_bedge_valid  (bedge_valid),
-      .s_bedge_coarse (bedge_coarse),
-      .s_bedge_fine   (bedge_fine),
-      .s_bedge_latency(bedge_latency),
-      .coarse_count   (coarse_count),
-      .epoch_tick     (epoch_tick),
-      .grid_time      (grid_time),
-      .interval_us    (interval_us),
-      .program_start  (program_start),
-      .s_reg_req      (reg_req[`SKD_WIN_PM-1]),
-      .s_reg_write    (reg_write),
-      .s_reg_addr     (reg_addr),
-      .s_reg_wdata    (reg_wdata),
-      .s_reg_ack      (reg_ack[`SKD_WIN_PM-1]),
-      .s_reg_rdata    (reg_rdata[(`SKD_WIN_PM-1)*`SKD_REG_DATA_W+:`SKD_REG_DATA_W]),
-      .s_reg_err      (reg_err[`SKD_WIN_PM-1]),
-      .s_ls_rd        (ls_rd),
-      .s_ls_wr        (ls_wr),
-      .s_ls_addr      (ls_addr),
-      .s_ls_wdata     (ls_wdata),
-      .s_ls_rdata     (ls_rdata_pm)
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_ref_valid         (ref_valid),
+      .s_ref_coarse        (ref_coarse),
+      .s_ref_offset        (ref_offset),
+      .s_ref_time          (ref_time),
+      .s_bedge_valid       (bedge_valid),
+      .s_bedge_coarse      (bedge_coarse),
+      .s_bedge_fine        (bedge_fine),
+      .s_bedge_latency     (bedge_latency),
+      .coarse_count        (coarse_count),
+      .epoch_tick          (epoch_tick),
+      .grid_time           (grid_time),
+      .interval_us         (interval_us),
+      .program_start       (program_start),
+      .tick_tag            (tick_tag),
+      .tod_generation      (tod_generation),
+      .gnss_mode           (gnss_mode),
+      .s_reg_req           (reg_req[`SKD_WIN_PM-1]),
+      .s_reg_write         (reg_write),
+      .s_reg_addr          (reg_addr),
+      .s_reg_wdata         (reg_wdata),
+      .s_reg_ack           (reg_ack[`SKD_WIN_PM-1]),
+      .s_reg_rdata         (reg_rdata[(`SKD_WIN_PM-1)*`SKD_REG_DATA_W+:`SKD_REG_DATA_W]),
+      .s_reg_err           (reg_err[`SKD_WIN_PM-1]),
+      .s_ls_rd             (ls_rd),
+      .s_ls_wr             (ls_wr),
+      .s_ls_addr           (ls_addr),
+      .s_ls_wdata          (ls_wdata),
+      .s_ls_rdata          (ls_rdata_pm),
+      .m_reading_valid     (reading_valid),
+      .m_reading_tag       (reading_tag),
+      .m_reading_value     (reading_value),
+      .m_reading_generation(reading_generation),
+      .m_reading_usable    (reading_usable)
   );
 
   // FIXED-POINT SEQUENCER
@@ -564,11 +635,60 @@ module skd_gnssdo #(
       .s_ls_rdata        (ls_rdata_srv)
   );
 
+  // FIBER TIME TRANSFER
+  skd_twt #(
+      .N_FIB(N_FIB)
+  ) u_twt (
+      .clk                 (clk),
+      .rst                 (rst),
+      .mark_valid          (mark_valid),
+      .mark_tag            (mark_tag),
+      .mark_generation     (mark_generation),
+      .mark_slewing        (mark_slewing),
+      .mark_time           (mark_time),
+      .link_enable         (link_enable),
+      .link_phase          (link_phase),
+      .tod_time            (tod_time),
+      .tod_generation      (tod_generation),
+      .tod_slewing         (tod_slewing),
+      .epoch_tick          (epoch_tick),
+      .s_fib_valid         (fib_valid),
+      .s_fib_port          (fib_port),
+      .s_fib_time          (fib_time),
+      .s_fib_generation    (fib_generation),
+      .delivery_bound      (delivery_bound),
+      .step_generation     (step_generation),
+      .s_reading_valid     (reading_valid),
+      .s_reading_tag       (reading_tag),
+      .s_reading_value     (reading_value),
+      .s_reading_generation(reading_generation),
+      .s_reading_usable    (reading_usable),
+      .gnss_mode           (gnss_mode),
+      .m_fib_tx_valid      (m_fib_tx_valid),
+      .m_fib_tx_ready      (m_fib_tx_ready),
+      .m_fib_tx_data       (m_fib_tx_data),
+      .m_fib_tx_last       (m_fib_tx_last),
+      .s_fib_rx_valid      (s_fib_rx_valid),
+      .s_fib_rx_data       (s_fib_rx_data),
+      .s_fib_rx_first      (s_fib_rx_first),
+      .s_fib_rx_last       (s_fib_rx_last),
+      .s_fib_rx_error      (s_fib_rx_error),
+      .fiber_event         (irq_events[`SKD_IRQ_FIBER]),
+      .s_reg_req           (reg_req[`SKD_WIN_TWT-1]),
+      .s_reg_write         (reg_write),
+      .s_reg_addr          (reg_addr),
+      .s_reg_wdata         (reg_wdata),
+      .s_reg_ack           (reg_ack[`SKD_WIN_TWT-1]),
+      .s_reg_rdata         (reg_rdata[(`SKD_WIN_TWT-1)*`SKD_REG_DATA_W+:`SKD_REG_DATA_W]),
+      .s_reg_err           (reg_err[`SKD_WIN_TWT-1])
+  );
+
   // HOST INTERFACE AND STREAM
   skd_csr #(
       .N_IN (N_IN),
       .N_OUT(N_OUT),
-      .N_TAU(N_TAU)
+      .N_TAU(N_TAU),
+      .N_FIB(N_FIB)
   ) u_csr (
       .clk           (clk),
       .rst           (rst),

@@ -5,7 +5,7 @@ from allan import AllanEstimator
 from axil import RESP_OKAY, RESP_SLVERR, TransferAborted
 from testbench import reset
 from tod import TimeOfDay
-from top_bench import AVAR, CSR, DNL, ENS, GREF, LBK, SRV, TOD, TopBench
+from top_bench import AVAR, CSR, DNL, ENS, GREF, LBK, SRV, TOD, TWT, TopBench
 
 INTERVAL_CYCLES = 4800
 FINE_PER_S = 10**9 * 65_536
@@ -17,7 +17,7 @@ def plain_registers(bench):
     # ranges, so that no write is refused.
     registers = {
         CSR + 0x00C: (0xFFFFFFFF, 0),
-        CSR + 0x014: (0xFFFF, 0),
+        CSR + 0x014: (0x1FFFF, 0),
         DNL + 0x028: (0xFF, 0),
         LBK + 0x00C: (0xFFFF, 64),
         TOD + 0x050: (0xFFFFFFFF, 0),
@@ -42,8 +42,10 @@ def plain_registers(bench):
 
 
 def unmapped_addresses(bench):
-    # The output block after the last one is outside the build.
-    return [0x2C00, 0x7FFC, 0xFC00, CSR + 0x1C, SRV + 0x4C, TOD + 0x104 + 32 * bench.n_out]
+    # The output block and the fiber port after the last ones are outside
+    # the build.
+    return [0x3000, 0x7FFC, 0xFC00, CSR + 0x1C, SRV + 0x4C, TOD + 0x104 + 32 * bench.n_out,
+            TWT + 0x100 * bench.n_fib]
 
 
 class RegisterModel:

@@ -10,9 +10,9 @@ TIMEOUT  := 1800
 
 ifneq ($(filter long long-large,$(VARIANT)),)
 export ENS_RESET_LENGTH := long
-PARAMS  := N_IN=4 N_OUT=2 N_TAU=11
+PARAMS  := N_IN=4 N_OUT=2 N_TAU=11 N_FIB=2
 TIMEOUT := 7200
 endif
 ifeq ($(VARIANT),long-large)
-PARAMS := N_IN=16 N_OUT=8 N_TAU=17
+PARAMS := N_IN=16 N_OUT=8 N_TAU=17 N_FIB=4
 endif

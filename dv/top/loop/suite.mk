@@ -5,7 +5,7 @@
 include dv/top/top.mk
 
 ifeq ($(VARIANT),long)
-PARAMS      := N_IN=4 N_OUT=2 N_TAU=11
+PARAMS      := N_IN=4 N_OUT=2 N_TAU=11 N_FIB=2
 TEST_MODULE := test_loop_long
 TIMEOUT     := 14400
 endif

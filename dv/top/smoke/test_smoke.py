@@ -1,10 +1,11 @@
 import cocotb
 
 from axil import RESP_OKAY, RESP_SLVERR
-from top_bench import ALU, CSR, DNL, GREF, LBK, PM, SRV, TopBench
+from top_bench import ALU, CSR, DNL, GREF, LBK, PM, SRV, TWT, TopBench
 
 ID = 0x534B4430
-VERSION = 1 << 16 | 0  # register map 1.0
+VERSION = 1 << 16 | 1  # register map 1.1
+PORT_STRIDE = 0x100
 
 
 def reset_values(bench):
@@ -12,7 +13,7 @@ def reset_values(bench):
     return {
         CSR + 0x000: ID,
         CSR + 0x004: VERSION,
-        CSR + 0x008: bench.n_in | (bench.n_out << 8) | (bench.n_tau << 16),
+        CSR + 0x008: bench.n_in | (bench.n_out << 8) | (bench.n_tau << 16) | (bench.n_fib << 24),
         CSR + 0x00C: 0,
         CSR + 0x014: 0,
         CSR + 0x020: 1,
@@ -57,6 +58,10 @@ def reset_values(bench):
         SRV + 0x020: 65536,
         SRV + 0x024: 4,
         SRV + 0x034: 0x80000,
+        **{TWT + PORT_STRIDE * port + offset: value for port in (0, bench.n_fib - 1)
+           for offset, value in ((0x000, 0), (0x004, 0), (0x008, 0), (0x00C, 0), (0x010, 0),
+                                 (0x028, 2000), (0x02C, 500), (0x030, 65536),
+                                 (0x034, 6553600), (0x038, 4), (0x040, 0), (0x0C0, 0))},
     }
 
 
@@ -73,6 +78,8 @@ def idle_outputs(dut):
         "lbk_pulse": int(dut.lbk_pulse.value),
         "fe_cal_sel": int(dut.fe_cal_sel.value),
         "lbk_sel": int(dut.lbk_sel.value),
+        "fib_mark_pulse": int(dut.fib_mark_pulse.value),
+        "m_fib_tx_valid": int(dut.m_fib_tx_valid.value),
         "dac_sclk": int(dut.dac_sclk.value),
         "dac_cs_n": int(dut.dac_cs_n.value) ^ 1,
     }
@@ -154,8 +161,8 @@ async def test_unmapped_addresses_slverr(dut):
     host = bench.host
     failures = []
 
-    # Windows 11 to 63 answer SLVERR with zero data.
-    for window in list(range(11, 64, 7)) + [63]:
+    # Windows 12 to 63 answer SLVERR with zero data.
+    for window in list(range(12, 64, 7)) + [63]:
         for offset in (0x000, 0x3FC):
             data, response = await host.read(window * 0x400 + offset)
             if (data, response) != (0, RESP_SLVERR):
@@ -166,7 +173,9 @@ async def test_unmapped_addresses_slverr(dut):
 
     # Offsets that no register table lists.
     for address in (CSR + 0x01C, CSR + 0x030, CSR + 0x3FC, DNL + 0x034, DNL + 0x3FC,
-                    LBK + 0x018, GREF + 0x060, PM + 0x030, ALU + 0x01C, SRV + 0x04C):
+                    LBK + 0x018, GREF + 0x060, PM + 0x030, ALU + 0x01C, SRV + 0x04C,
+                    TWT + 0x03C, TWT + PORT_STRIDE * bench.n_fib,
+                    TWT + PORT_STRIDE * (bench.n_fib - 1) + 0x0CC):
         data, response = await host.read(address)
         if response != RESP_SLVERR:
             failures.append(f"read {address:#06x}: {data:#x} resp {response}")
