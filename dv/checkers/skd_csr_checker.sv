@@ -1,4 +1,6 @@
 // Bound checks of the host interface and the stream.
+`include "skd_defines.vh"
+
 module skd_csr_checker (
     input logic        clk,
     input logic        rst,
@@ -18,12 +20,12 @@ module skd_csr_checker (
     input logic        m_axis_tvalid,
     input logic        m_axis_tready,
     input logic [127:0] m_axis_tdata,
-    input logic [9:0]  m_reg_req,
-    input logic [9:0]  m_reg_ack,
+    input logic [`SKD_NUM_UNIT_WIN-1:0] m_reg_req,
+    input logic [`SKD_NUM_UNIT_WIN-1:0] m_reg_ack,
     input logic        stream_read_pending,
     input logic        stream_out_ready,
-    input logic [15:0] irq_events,
-    input logic [15:0] irq_status,
+    input logic [`SKD_IRQ_W-1:0] irq_events,
+    input logic [`SKD_IRQ_W-1:0] irq_status,
     input logic        irq
 );
 
