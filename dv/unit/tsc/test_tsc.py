@@ -6,8 +6,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from testbench import start_watchdog
 from tsc_bench import (COUNT_NAMES, REG_CONFIG, REG_CONTROL, REG_COUNT, REG_DROP,
                        REG_ENABLE, REG_LEVEL, REG_STATUS, TscBench)
-from tsc_model import (COLLIDE, FLAG_COLLIDE, MISSING, PERIOD_FINE, SAMPLE, order_before, pack, tod,
-                       unpack)
+from tsc_model import (COLLIDE, FLAG_COLLIDE, MISSING, PERIOD_FINE, SAMPLE, order_before, pack,
+                       sort_key, tod, unpack)
 
 STATUS_OVERFLOW = 1 << 0
 
@@ -657,6 +657,9 @@ async def rated_every_channel(dut):
     dut._log.info("%d channels, reorder high-water mark %d", bench.n_ch, high_water)
 
 
+BOUND_QUIET_FROM = 40
+
+
 @cocotb.test()
 async def delivery_bound_backlog(dut):
     """A loopback candidate at the head of the buffer, undecided while a full
@@ -725,6 +728,14 @@ async def delivery_bound_backlog(dut):
     hold = bench.t0 + centre + 3 * PERIOD_FINE // 2
     release = strobe + 4 * len(burst) + 45
     watcher = cocotb.start_soon(watch())
+    await bench.run(strobe - 20 - bench.cycle)
+
+    # With nothing held, the bound in cycle n is the watermark of cycle
+    # n - 6, which is T(n - 13) less the margin.
+    for n in range(BOUND_QUIET_FROM, strobe - 20):
+        want = (0, sort_key(tod(bench.t0, n - 13) - 5 * PERIOD_FINE))
+        assert bench.bounds[n] == want, f"bound {bench.bounds[n]} in cycle {n}, expected {want}"
+
     while bench.cycle < release:
         lift = tod(bench.t0, bench.cycle - 3) - 5 * PERIOD_FINE - hold
         bench.latency[bench.b] = min(max(lift, 0), (1 << 24) - 1) if bench.cycle >= strobe else 0

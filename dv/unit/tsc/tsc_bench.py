@@ -81,6 +81,7 @@ class TscBench:
         self.by_time = {}
         self.forced_times = set()
         self.bound = None
+        self.bounds = {}          # cycle: delivery bound shown in it
         self.bound_late = []      # (cycle, record) shown keyed below the bound
         self.pipeline = deque()
         self.hist_pending = {}
@@ -371,6 +372,7 @@ class TscBench:
             assert not order_before(bound, self.bound), \
                 f"delivery bound moved back in cycle {n}: {self.bound} to {bound}"
         self.bound = bound
+        self.bounds[n] = bound
         if int(dut.hist_rd_en.value):
             addr = int(dut.hist_rd_addr.value)
             age = (n - addr) % HIST_DEPTH
