@@ -9,8 +9,11 @@ on a write of any value.
 =========== ================ ====== ================== ==========================================
 offset      name             access reset              fields
 =========== ================ ====== ================== ==========================================
-0x000       CHANNEL_ENABLE   RW     bit N_IN+1 set     [N_CH-1:0] arm channel ch (user, GNSS, B)
-0x004       CONTROL          RW     0                  [0] GNSS_STREAM: GNSS records also to the stream
+0x000       CHANNEL_ENABLE   RW     bit N_IN+1 set     [N_CH-1:0] arm channel ch (user, GNSS, B,
+                                                       fiber)
+0x004       CONTROL          RW     0                  [0] GNSS_STREAM: GNSS records also to the stream,
+                                                       [N_FIB+7:8] FIBER_STREAM: bit p sends port p's
+                                                       receive marks also to the stream
 0x008       REORDER_LEVEL    R, W   0                  [7:0] cells in use, [23:16] high-water mark;
                                                        a write sets the mark to the current level
 0x00C       STATUS           R/W1C  0                  [0] OVERFLOW, [1] LATE, [2] STRAY,
@@ -30,8 +33,10 @@ offset      name             access reset              fields
 =========== ================ ====== ================== ==========================================
 
 The counters at 0x020 to 0x03C are 32 bits wide. ``CHANNEL_ENABLE`` resets
-to B's channel alone. A write takes effect for strobes from the cycle after
-the request.
+to B's channel alone, so the fiber channels must be armed by the host before
+their receive marks are captured. A write takes effect for strobes from the
+cycle after the request. A FIBER_STREAM bit acts on the records routed from
+the cycle after the request. Bits of CONTROL that are not listed read as 0.
 
 Status bits
 -----------

@@ -7,6 +7,13 @@ latency correction, sorts them on corrected time and routes them. It moves at
 most one record per cycle through every stage and never stalls a record
 after the merge.
 
+The unit takes the parameters N_IN and N_FIB and serves N_CH = N_IN + 2 +
+N_FIB channels: the user inputs 0 to N_IN-1, the GNSS pulse on N_IN,
+oscillator B on N_IN+1 and the receive mark of fiber port p on N_IN+2+p.
+The large build has 22 channels (N_IN = 16, N_FIB = 4) and the small build
+8 (N_IN = 4, N_FIB = 2). Every channel vector (``tdc_valid``, ``tdc_code``,
+``cal_active``, ``CHANNEL_ENABLE``) is N_CH wide.
+
 Capture
 -------
 
@@ -26,7 +33,7 @@ tagged CAL when ``cal_active[ch]`` is high in that same cycle.
   ``DROP`` counter, and ``capture_drop`` pulses once in cycle s+2 for every
   cycle s that had one or more drops.
 - Every cycle with accepted hits adds one group {C, hit vector} to the group
-  FIFO of 4 x N_CH entries (72 in the large build). Every group in it holds
+  FIFO of 4 x N_CH entries (88 in the large build). Every group in it holds
   at least one code that has not yet left the merge, and at most 4 x N_CH
   codes are held, so the FIFO never refuses a group.
 - The group FIFO is one shared FIFO (``skd_fifo``) of exactly 4 x N_CH
@@ -45,6 +52,13 @@ the cycle in which record r leaves the merge and s_r its strobe cycle,
 where r-1 is the record before it in merge order. At most 4 x N_CH records
 are buffered, so a record leaves the merge at most 4 x N_CH + 5 cycles after
 its strobe.
+
+The merge hands out one record a cycle. The rated input is one event per
+channel every 32 cycles, 22 records in 32 cycles in the large build, so the
+merge keeps up with every channel at its rate. In the worst phase, with every
+channel hit in the same cycle, the last record of the group leaves N_CH - 1
+cycles after the first and each channel holds one code at a time, so nothing
+is dropped.
 
 For every group the stamp stage reads T(C) from the ToD history once
 (``hist_rd_en`` with ``hist_rd_addr`` = C mod 128, data one cycle later).
@@ -174,13 +188,31 @@ cycle and it is not an undecided loopback candidate, one cycle later than
 a compare with the current delayed W would allow. One record enters and one
 leaves per cycle at most.
 
-- Depth is HOLD_CYCLES + 4 x N_CH with HOLD_CYCLES = 40 (112 cells in the
-  large build, 64 in the small). A record waits for the watermark at most
-  about 1 + 16 + 4 coarse periods plus the pipeline, and while a backlog of
-  up to 4 x N_CH records drains the floor stands still, so both terms are
-  needed. In the large build's backlog case (15 channels hit at counts 0
-  and 8, one channel with a latency of 16 periods) the high-water mark was
-  32 cells (``make unit-tsc``, test ``backlog``).
+- Depth is HOLD_CYCLES + 4 x N_CH with HOLD_CYCLES = 40, which gives 128
+  cells in the large build and 72 in the small. The two terms are derived
+  below.
+- Hold span. A record is due once the watermark reaches its key. Its
+  corrected time lies at most P_f + 16 P_f below T(C) (fine time and the
+  largest latency), and the watermark lies 5 P_f + ``lat_max`` (at most
+  21 P_f) below the floor, so with the floor moving one period a cycle the
+  record waits at most 21 cycles once the floor has reached T(C). The
+  watermark trails ``tod_time`` by 7 cycles (W(n) is T(n-7) less the margin
+  when nothing is pending), the buffer's copy of it by one more, and the pop
+  is decided a cycle ahead, which adds 9 cycles. An undecided loopback
+  candidate at the head holds the records behind it until the watermark
+  passes the gate end, at most 4 P_f or 4 cycles past the candidate. That
+  is 34 cycles, and the place and input stages take 2 more, within the 40
+  of HOLD_CYCLES. At most one record arrives a cycle, so the hold span
+  accounts for at most 40 cells.
+- Merge backlog. While up to 4 x N_CH records (every code FIFO full, 88 in
+  the large build) drain from the merge, the floor stands at the oldest of
+  them and the watermark stands still while they all arrive. Once it moves
+  on, they leave one per cycle while at most one record a cycle arrives,
+  so the level does not grow past the sum of the two terms.
+- In the backlog case of ``make unit-tsc`` (test ``backlog``, 15 channels
+  hit at counts 0 and 8 with a latency of 16 periods on B) the high-water
+  mark was 34 cells in the large build, and test ``rated_every_channel``
+  reached 22.
 - If a record ever arrives at a full buffer, the head leaves at once and
   the sticky ``OVERFLOW`` bit sets. Nothing is lost, but order may break.
   This must never happen, and the checker asserts it.
@@ -195,10 +227,12 @@ Payload slots
 -------------
 
 The fields that only routing needs (channel, code, CAL, coarse, time, fine,
-latency, UNCAL and LAT_RANGE, 184 bits) are written to a payload RAM
-(``skd_ram_1r1w``) when the record is placed, and read back after it is
-released. The RAM has DEPTH + 3 slots (115 in the large build, three
-128 x 64 register-file macros).
+latency, UNCAL, LAT_RANGE and the record's step generation, 186 bits) are
+written to a payload RAM (``skd_ram_1r1w``) when the record is placed, and
+read back after it is released. The RAM has DEPTH + 3 slots, 131 in the
+large build with 8-bit slot numbers and 75 in the small with 7-bit ones.
+With the RAM macros the wrapper builds the large payload from nine 64 x 64
+register files (three rows of three) and the small one from six.
 
 - A record placed in cycle p takes a free slot in cycle p. The input stage
   holds the slot number in cycle p+1, and the record's cell after that. The head that leaves in cycle t appears with its
@@ -211,7 +245,7 @@ released. The RAM has DEPTH + 3 slots (115 in the large build, three
   a record that meets a full buffer in a cycle with a natural or forced
   pop.
 - Slots come first from a counter of fresh slots, from 0 up to DEPTH + 2,
-  and then from a FIFO of freed slots (``skd_fifo``, DEPTH + 3 entries, 115
+  and then from a FIFO of freed slots (``skd_fifo``, DEPTH + 3 entries, 131
   in the large build). Reset clears the counter, the FIFO and the cells
   together, so the first record placed after reset (three cycles after it
   at the earliest) has a free slot and no slot is listed twice.
@@ -258,12 +292,29 @@ Released records are routed in release order, four cycles after release.
 record                              destination
 =================================== ==============================================
 SAMPLE                              ``m_decision_*`` only
-CAL, channel below N_IN+1           ``m_hit_*`` only
+CAL, any channel but N_IN+1         ``m_hit_*`` only
 channel N_IN+1 (B), epoch record    ``m_bedge_*``, and ``m_hit_*`` if CAL
 channel N_IN+1 (B), other           ``m_hit_*`` if CAL, else discarded
 channel N_IN (GNSS), live           ``m_gnss_*``, and ``m_rec_*`` if GNSS_STREAM
+channel N_IN+2+p (fiber), live      ``m_fib_*``, and ``m_rec_*`` if bit p of
+                                    FIBER_STREAM is set
 channel below N_IN, live            ``m_rec_*``
 =================================== ==============================================
+
+A live record is one that is not a SAMPLE, so a COLLIDE record of a fiber
+channel goes to ``m_fib_*`` like any other. The fiber output is valid for
+one cycle per record and has no backpressure:
+
+======================= ===== ===============================================
+signal                  width value
+======================= ===== ===============================================
+``m_fib_valid``         1     a receive mark in this cycle
+``m_fib_port``          2     p, the channel less N_IN+2
+``m_fib_time``          94    the corrected time
+``m_fib_generation``    2     the record's step generation, that of its
+                              coarse count (a LATE record keeps its own,
+                              although its key is the watermark's)
+======================= ===== ===============================================
 
 - B's epoch record is the first record of channel N_IN+1 released after an
   ``epoch_tick`` whose corrected time is at or after ``grid_time``, and
@@ -277,8 +328,50 @@ channel below N_IN, live            ``m_rec_*``
   (``s_corr_lat_range``). ``m_rec_time`` is the corrected time.
 - Records on ``m_rec_*`` leave in non-decreasing corrected time. Every
   accepted hit leaves exactly once on one of the paths above. A record sent
-  to two outputs (B's CAL epoch record, a GNSS record with GNSS_STREAM) still
-  leaves once.
+  to two outputs (B's CAL epoch record, a GNSS record with GNSS_STREAM, a
+  fiber record with its stream bit) still leaves once, on both in the same
+  cycle.
+
+Delivery bound
+--------------
+
+A record leaves the buffer some cycles after the watermark has passed it.
+It waits behind earlier due records, which leave one per cycle, and behind
+an undecided loopback candidate at the head, and it then takes four cycles
+through the read and routing stages. With a full merge backlog in the large
+build, records reached the routing output up to 80 cycles after the
+watermark had passed their keys (``make unit-tsc``, test
+``delivery_bound_backlog``). A consumer that must know that every record up
+to a time has been delivered, as the pairing of ``skd_twt`` must, therefore
+uses the delivery bound D on ``delivery_bound[33:0]`` = {step generation,
+key}, in the order of the reorder buffer.
+
+- In cycle t the buffer takes the lower of the head's {generation, key}
+  (when the head cell is valid) and the watermark of cycle t-2, the one that
+  the record now entering the cells was compared with. Every record that has
+  not yet left the cells lies at or after this value. Those in the cells lie
+  at or after the head, and those in the input and place stages or still to
+  come at or after the watermark of their compare (a LATE record takes it as
+  its key), which never moves back.
+- The value shows on ``delivery_bound`` in cycle t+4. A record that left the
+  cells before cycle t has reached the routing output by cycle t+3.
+- Hence, in every cycle, every record keyed strictly below D has appeared at
+  the routing output in an earlier cycle. A record keyed exactly D can still
+  appear. A time T has been passed when D's generation is later than T's,
+  or when they are equal and key(D) - key(T), read as a signed 32-bit
+  number, is above zero.
+- D never moves back and never lies past the watermark.
+- With nothing held, D in cycle n is the watermark of cycle n-6, which is
+  key(T(n-13)) - 5 P_f - ``lat_max`` of cycle n-9, in the generation of
+  T(n-13).
+- D is 0 after reset and follows the rules above from the 16th cycle after
+  reset on, once the watermark has filled.
+
+``step_generation[1:0]`` is the step generation of ``tod_time`` in the same
+cycle. It is 0 after reset and counts up by one in cycle C+7 for a
+``time_step`` pulse in cycle C, the cycle of the first stepped time. It is a
+register, and the checker asserts that it equals the generation that the
+unit takes from the coarse count.
 
 Registers and counters
 ----------------------
@@ -303,7 +396,8 @@ Verification
 ------------
 
 ``make unit-tsc`` runs the cocotb suite in three builds. The small
-(N_IN = 4) and large (N_IN = 16) builds run the same tests, and a third
+(N_IN = 4, N_FIB = 2) and large (N_IN = 16, N_FIB = 4) builds run the same
+tests, and a third
 build breaks the arrival contract on purpose (late records, stray gate tags,
 an overfilled buffer) with the checker's arrival assertions off. The
 testbench drives the stamp bus back into the corrected bus through linear
@@ -339,11 +433,40 @@ every cycle from the end of reset and checks that the first one is placed
 three cycles after reset (the watermark is still filling then, which is why
 the test runs in the error build). Each checks that every record leaves
 exactly once.
-Test ``group_backlog`` builds a backlog in the group FIFO (34 of its 72
+Test ``group_backlog`` builds a backlog in the group FIFO (42 of its 88
 groups in the large build) and checks merge order and timing.
+
+In every test the testbench also checks, each cycle, that no record at the
+routing output (stream, GNSS, B epoch, fiber and SAMPLE outputs) is keyed
+below the delivery bound of its cycle, that the bound never moves back and
+that ``step_generation`` is the generation of the cycle's coarse count under
+the steps it applied. Records forced straight onto the corrected bus are left
+out of the first check, because a LATE one is keyed at the watermark. The
+checker asserts the same rule on every released record with the key that it
+carried in the buffer.
+
+- ``rated_every_channel`` fires every channel, the fiber channels included,
+  once every 32 cycles, first all in one cycle and then each at a phase of
+  its own, with every fiber stream bit set. It checks that nothing is
+  dropped, the merge timing, the exact outputs and the stream order.
+- ``delivery_bound_backlog`` puts a loopback candidate first in a full merge
+  backlog (four hits on every channel but B in four cycles). A rising
+  latency on B holds the watermark between the candidate and the gate end,
+  so that due records wait behind the undecided head (21 cycles in the
+  large build), and then falls so that the records leave one per cycle. The
+  test requires that records reach the routing output after the watermark
+  has passed them, that none is keyed below the bound of its cycle, and that
+  the bound passes every record in the end. Before the backlog it checks the
+  bound's latency with nothing held.
+- ``fiber_routing`` sends receive marks on every fiber channel across a
+  step with stream bits on alternate ports, CAL hits on one fiber channel
+  and a SAMPLE and a COLLIDE injection on two others. It checks port, time
+  and generation on ``m_fib_*``, both generations, the stream only for ports
+  with their bit, and the CAL hits on the histogram.
 
 The formal harnesses in ``formal/tsc`` check capture and merge at 3
 channels, the reorder buffer at 4 cells with 6-bit keys in a single
 generation, and the payload slots at 4 cells and 7 slots with reset in any
 cycle. Their properties, assumptions and results are listed in
-formal/tsc/README.rst.
+formal/tsc/README.rst. No proof covers the delivery bound or the fiber
+routing, which are checked by assertion and test only.
