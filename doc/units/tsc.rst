@@ -192,10 +192,10 @@ leaves per cycle at most.
   cells in the large build and 72 in the small. The two terms are derived
   below.
 - Hold span. A record is due once the watermark reaches its key. Its
-  corrected time lies at most P_f + 16 P_f below T(C) (fine time and the
-  largest latency), and the watermark lies 5 P_f + ``lat_max`` (at most
-  21 P_f) below the floor, so with the floor moving one period a cycle the
-  record waits at most 21 cycles once the floor has reached T(C). The
+  corrected time lies at or below T(C), and the watermark lies 5 P_f +
+  ``lat_max`` (at most 21 P_f) below the floor, so with the floor moving one
+  period a cycle the record waits at most 21 cycles once the floor has
+  reached T(C). The
   watermark trails ``tod_time`` by 7 cycles (W(n) is T(n-7) less the margin
   when nothing is pending), the buffer's copy of it by one more, and the pop
   is decided a cycle ahead, which adds 9 cycles. An undecided loopback
