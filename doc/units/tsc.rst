@@ -195,10 +195,9 @@ leaves per cycle at most.
   corrected time lies at or below T(C), and the watermark lies 5 P_f +
   ``lat_max`` (at most 21 P_f) below the floor, so with the floor moving one
   period a cycle the record waits at most 21 cycles once the floor has
-  reached T(C). The
-  watermark trails ``tod_time`` by 7 cycles (W(n) is T(n-7) less the margin
-  when nothing is pending), the buffer's copy of it by one more, and the pop
-  is decided a cycle ahead, which adds 9 cycles. An undecided loopback
+  reached T(C). The watermark trails ``tod_time`` by 7 cycles (W(n) is
+  T(n-7) less the margin when nothing is pending), the buffer's copy of it
+  by one more, and the pop is decided a cycle ahead, which adds 9 cycles. An undecided loopback
   candidate at the head holds the records behind it until the watermark
   passes the gate end, at most 4 P_f or 4 cycles past the candidate. That
   is 34 cycles, and the place and input stages take 2 more, within the 40
