@@ -82,7 +82,6 @@ public_flat_rd -module "skd_tsc_reorder" -var "forced_pop"
 public_flat_rd -module "skd_tsc_reorder" -var "head_gate"
 public_flat_rd -module "skd_tsc_reorder" -var "head_key"
 public_flat_rd -module "skd_tsc_reorder" -var "valid_reg"
-public_flat_rd -module "skd_tsc_reorder" -var "pop"
 
 // GROUP FIFO
 public_flat_rd -module "skd_fifo" -var "level_reg"
