@@ -1107,12 +1107,14 @@ async def step_spacing_random(dut):
 
 def mark_offsets(bench, index):
     """(pulse cycle, mark_time - grid time of its tag's tick, tag) for each mark of a port."""
-    ticks = [n for n, row in enumerate(bench.rows) if row["tick"]]
     result = []
     for cycle, _, _, tag, _, _, realized in bench.marks(index):
-        owner = [n for n in ticks if bench.rows[n]["tick_tag"] == tag]
-        assert owner, f"mark at {cycle}: no tick with tag {tag}"
-        grid = port_to_fine(bench.rows[owner[-1]]["grid"])
+        # The grid time of the tag's epoch, from the cycles nearest the mark
+        # that show the tag (a step can move the grid without a tick).
+        owner = [n for n, row in enumerate(bench.rows) if row["tick_tag"] == tag]
+        assert owner, f"mark at {cycle}: no cycle with tag {tag}"
+        nearest = min(owner, key=lambda n: abs(n - cycle))
+        grid = port_to_fine(bench.rows[nearest]["grid"])
         result.append((cycle, realized - grid, tag))
     return result
 
@@ -1304,3 +1306,60 @@ async def tick_tag_across_ticks(dut):
     bench.check()
     tags = [row["tick_tag"] for row in bench.rows if row["tick"]]
     assert 0xFFFF in tags and tags[-1] < 10, f"tags {tags}"
+
+
+@cocotb.test()
+async def link_marks_through_steps(dut):
+    """Marks follow the grid through whole seconds and intervals, and through a
+    remainder that crosses a grid time and raises a tick at once."""
+    bench = await make_bench(dut, 120000)
+    await bench.set_link(0, True, 0)
+    await bench.set_link(1, True, 5000)
+    await bench.wait_tick()
+    await bench.host_step(1, 3, 2500, 0x1234)
+    for _ in range(3):
+        await bench.wait_tick()
+    await bench.wait_cycles(1100)
+    await bench.loop_step(amount(0, 9999, 0xFFFF))
+    for _ in range(4):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert len(bench.events["step_done"]) == 2
+    for index, phase in ((0, 0), (1, 5000)):
+        offsets = mark_offsets(bench, index)
+        assert len(offsets) >= 5, offsets
+        assert all(abs(offset - (phase << 16)) <= 300 for _, offset, _ in offsets), offsets
+    # The remainder of nearly 10 us, applied at the tick of tag t, jumps port
+    # 1's mark at +5 us of that tick and port 0's mark at the grid time of
+    # the tick it raises, t + 1. No other mark after the first step is lost.
+    applied = bench.rows[bench.events["step_done"][1]]["tick_tag"]
+    tags = [[tag for *_, tag in mark_offsets(bench, index)] for index in range(2)]
+    shifted = bench.rows[bench.events["step_done"][0] + 8]["tick_tag"]
+    for index, jumped in ((0, applied + 1), (1, applied)):
+        after = [tag for tag in tags[index] if tag > shifted]
+        expected = [tag for tag in range(after[0], tags[index][-1] + 1) if tag != jumped]
+        assert after == expected, f"port {index}: tags {tags[index]}, jumped {jumped}"
+
+
+@cocotb.test()
+async def link_marks_reset_in_operation(dut):
+    """Reset while marks are staged and waiting, then marks again from the new start."""
+    bench = await make_bench(dut, 80000)
+    await bench.set_link(0, True, 2000)
+    await bench.set_link(1, True, 0)
+    for _ in range(3):
+        await bench.wait_tick()
+    await bench.wait_cycles(1100)
+    bench.check()
+    assert len(bench.marks(0)) >= 2
+    await bench.restart()
+    assert int(dut.mark_valid.value) == 0 and int(dut.fib_mark_pulse.value) == 0
+    await bench.set_link(1, True, 3000)
+    for _ in range(4):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert bench.marks(0) == []
+    offsets = mark_offsets(bench, 1)
+    assert len(offsets) >= 2 and all(abs(o - (3000 << 16)) <= 300 for _, o, _ in offsets), offsets
