@@ -262,8 +262,8 @@ shows), or one whose time has passed when it is first examined. The latter
 needs two ticks less than about 16 cycles apart after a remainder step, or
 a phase that drops by nearly an interval from one tick to the next. A
 skipped mark is not counted in SKIPPED or SKIP_TOTAL and does not raise
-``pulse_skipped``, because the fiber unit treats it as a missing exchange
-and keeps its own counts.
+``pulse_skipped``. Those count the pulse outputs, and for the fiber unit a
+mark that was not issued is an exchange that does not exist.
 
 Seven cycles after the cycle n of a mark, ``mark_valid[p]`` is high for one
 cycle with the mark's record:
