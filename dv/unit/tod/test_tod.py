@@ -1363,3 +1363,32 @@ async def link_marks_reset_in_operation(dut):
     assert bench.marks(0) == []
     offsets = mark_offsets(bench, 1)
     assert len(offsets) >= 2 and all(abs(o - (3000 << 16)) <= 300 for _, o, _ in offsets), offsets
+
+
+@cocotb.test()
+async def link_marks_random(dut):
+    """Random phases and enables, with steps, slews and a rate, against the model."""
+    bench = await make_bench(dut, 400000)
+    random.seed(37)
+    await bench.set_bound(BOUND_CAP)
+    await bench.set_rate(random.randrange(-2**31, 2**31))
+    for _ in range(36):
+        action = random.randrange(6)
+        if action <= 2:
+            index = random.randrange(bench.n_fib)
+            phase = random.choice([0, 1, 9999, 10000, random.randrange(10000), random.randrange(12000)])
+            await bench.set_link(index, random.random() < 0.85, phase)
+        elif action == 3:
+            await bench.loop_step(amount(0, random.randrange(10000), random.randrange(65536)))
+        elif action == 4:
+            await bench.host_slew(random.randrange(3000), random.randrange(BOUND_CAP), random.random() < 0.5)
+        await bench.wait_cycles(random.randrange(1, 2400))
+        if random.random() < 0.5:
+            await bench.wait_tick()
+            await bench.wait_cycles(random.randrange(0, 8))
+    for _ in range(2):
+        await bench.wait_tick()
+    await bench.wait_cycles(100)
+    bench.check()
+    assert sum(len(bench.marks(index)) for index in range(bench.n_fib)) >= 20
+    assert len(bench.events["step_done"]) >= 2
