@@ -331,7 +331,8 @@ Reset
 
 Reset returns every register to its reset value. In cycle 0 ``tod_time`` and
 ``coarse_count`` are zero, the interval is 10 us, rate and bound are zero, no
-step or slew is pending and every output is disabled.
+step or slew is pending, every output is disabled and no link mark is
+staged.
 
 Ports
 -----
