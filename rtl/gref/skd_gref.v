@@ -75,7 +75,6 @@ module skd_gref (
   assign m_ref_valid = ref_valid & ~rst;
   assign lock_event = lock_pulse & ~rst;
   assign holdover_event = holdover_pulse & ~rst;
-  assign gnss_mode = mode;
 
   // INTERVAL IN FINE UNITS AND CYCLES
   reg [29:0] interval_ns_part_reg;
@@ -595,5 +594,7 @@ module skd_gref (
       .close_tag  (close_tag),
       .stale_drop (corr_stale)
   );
+
+  assign gnss_mode = mode;
 
 endmodule
