@@ -241,6 +241,10 @@ async def reply_table_rows(dut):
     # 1: length, short and long
     send(good(3, x)[:44])
     send(good(3, x) + b"\x00")
+    # 1: length of a long frame whose count passes 63 and whose last bytes
+    # are a good CRC
+    long_body = bytes([0x52]) + bytes(range(104))
+    send(long_body + zlib.crc32(long_body).to_bytes(4, "little"))
     # 1: type, with a good CRC
     body = bytearray(good(3, x)[:41])
     body[0] = 0x53
@@ -282,7 +286,7 @@ async def reply_table_rows(dut):
     send(reply_frame(8, t_sof, t_sof, status=0x03))
     bench.rx_mark(x - step + 30, t_sof)
     await bench.run_until_quiet()
-    bench.assert_totals(tx_frame=6, rx_phy=3, rx_restart=1, rx_length=4, rx_type=2, rx_crc=1,
+    bench.assert_totals(tx_frame=6, rx_phy=3, rx_restart=1, rx_length=5, rx_type=2, rx_crc=1,
                         rx_frame=8, stale=2, duplicate=1, no_mark=1, multi_mark=1, stepped=1,
                         mark_unpaired=2)
     got = decisions_by_tag(bench)
