@@ -195,10 +195,10 @@ Cycles of the front end
 Each port takes its inputs in the cycle in which they are high, as follows.
 Every count below pulses its ``event_*`` output once.
 
-- A mark in cycle m: its entry is written at the end of cycle m + 2, so a
-  check in cycle m + 3 or later sees it and a check up to m + 2 sees the
+- A mark in cycle m: its entry is written at the end of cycle m + 3, so a
+  check in cycle m + 4 or later sees it and a check up to m + 3 sees the
   entry before. The entry of the exchange that this mark skips is made
-  invalid at the end of m + 2 as well, unless this mark writes the same
+  invalid at the end of m + 3 as well, unless this mark writes the same
   entry. The first byte is offered from m + 1 at the earliest, TX_SKIP
   pulses in m + 1, and ``last_mark_tag`` gives the tag from m + 1. TX_FRAMES
   pulses in the cycle after the transfer of a last byte.
@@ -234,7 +234,7 @@ Every count below pulses its ``event_*`` output once.
   receive mark and makes no check or decision. At the end of that cycle its
   table is invalid, both queues and the frame being received are emptied, a
   frame that has not been offered is dropped, and no exchange before it
-  counts as skipped later. The entry of a mark taken in the two cycles
+  counts as skipped later. The entry of a mark taken in the three cycles
   before is not written. A frame already offered is sent to its end and
   counted in TX_FRAMES, and decisions and counts of earlier cycles still
   leave.

@@ -27,7 +27,7 @@ module skd_twt_tx (
     output wire                   m_tx_last,
 
     // Outstanding table: the entry of a mark of cycle m is written at the
-    // end of m + 2, and so is the invalidation of the exchange it skips.
+    // end of m + 3, and so is the invalidation of the exchange it skips.
     output wire                   table_write,
     output wire [ `SKD_TAG_W-1:0] table_tag,
     output wire [`SKD_TIME_W-1:0] table_t1,
@@ -48,29 +48,37 @@ module skd_twt_tx (
   // MARKS
   wire take = mark_valid & enable;
 
-  // t1 = M + TX_DELAY, on the sum's output two cycles after the mark.
+  // t1 = M + TX_DELAY, on the sum's output three cycles after the mark. M
+  // and TX_DELAY are registered first, so that the adder starts from flops.
+  reg [`SKD_TIME_W-1:0] mark_time_reg;
+  reg [31:0] tx_delay_reg;
   wire [`SKD_TIME_W-1:0] t1_sum;
+
+  always @(posedge clk) begin
+    mark_time_reg <= mark_time;
+    tx_delay_reg  <= tx_delay;
+  end
 
   skd_twt_tadd #(
       .OFF_W(32)
   ) u_t1 (
       .clk    (clk),
-      .time_in(mark_time),
-      .offset (tx_delay),
+      .time_in(mark_time_reg),
+      .offset (tx_delay_reg),
       .sum    (t1_sum)
   );
 
   // The mark's fields follow the sum. "live" is cleared by a disable, so that
   // the entry of a mark taken just before it is not written; "frame" carries
   // t1 to the frame slot, which a frame already offered still needs.
-  reg [1:0] live_reg;
-  reg [1:0] frame_reg;
-  reg [1:0] slot_reg;
-  reg [1:0] skip_reg;
-  reg [`SKD_TAG_W-1:0] tag_reg[0:1];
-  reg [3:0] skip_index_reg[0:1];
-  reg [`SKD_GEN_W-1:0] gen_reg[0:1];
-  reg [1:0] slew_reg;
+  reg [2:0] live_reg;
+  reg [2:0] frame_reg;
+  reg [2:0] slot_reg;
+  reg [2:0] skip_reg;
+  reg [`SKD_TAG_W-1:0] tag_reg[0:2];
+  reg [3:0] skip_index_reg[0:2];
+  reg [`SKD_GEN_W-1:0] gen_reg[0:2];
+  reg [2:0] slew_reg;
 
   // FRAME SLOTS
   // Two slots: the frame being sent (cur) and the one waiting behind it.
@@ -182,29 +190,30 @@ module skd_twt_tx (
       slot_theta[~cur_reg]  <= result_theta;
       slot_dms[~cur_reg]    <= result_d_ms;
     end
-    if (frame_reg[1]) begin
-      slot_t1[slot_reg[1]] <= t1_sum;
+    if (frame_reg[2]) begin
+      slot_t1[slot_reg[2]] <= t1_sum;
     end
-    slot_reg[0]     <= ~cur_reg;
-    slot_reg[1]     <= slot_reg[0];
-    skip_reg[1]     <= skip_reg[0];
-    tag_reg[0]      <= mark_tag;
-    tag_reg[1]      <= tag_reg[0];
+    slot_reg          <= {slot_reg[1:0], ~cur_reg};
+    skip_reg          <= {skip_reg[1:0], skip};
+    slew_reg          <= {slew_reg[1:0], mark_slewing};
+    tag_reg[0]        <= mark_tag;
+    tag_reg[1]        <= tag_reg[0];
+    tag_reg[2]        <= tag_reg[1];
     skip_index_reg[0] <= last_tag_reg[3:0];
     skip_index_reg[1] <= skip_index_reg[0];
-    gen_reg[0]      <= mark_generation;
-    gen_reg[1]      <= gen_reg[0];
-    slew_reg        <= {slew_reg[0], mark_slewing};
-    skip_reg[0]     <= skip;
+    skip_index_reg[2] <= skip_index_reg[1];
+    gen_reg[0]        <= mark_generation;
+    gen_reg[1]        <= gen_reg[0];
+    gen_reg[2]        <= gen_reg[1];
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      live_reg  <= 2'b00;
-      frame_reg <= 2'b00;
+      live_reg  <= 3'b000;
+      frame_reg <= 3'b000;
     end else begin
-      live_reg  <= {live_reg[0] & enable, take};
-      frame_reg <= {frame_reg[0], take};
+      live_reg  <= {live_reg[1:0] & {2{enable}}, take};
+      frame_reg <= {frame_reg[1:0], take};
     end
   end
 
@@ -293,13 +302,13 @@ module skd_twt_tx (
   assign m_tx_data = data_reg;
   assign m_tx_last = last_reg;
 
-  assign table_write = live_reg[1] & enable;
-  assign table_tag = tag_reg[1];
+  assign table_write = live_reg[2] & enable;
+  assign table_tag = tag_reg[2];
   assign table_t1 = t1_sum;
-  assign table_generation = gen_reg[1];
-  assign table_slewing = slew_reg[1];
-  assign table_skip = live_reg[1] & enable & skip_reg[1];
-  assign table_skip_index = skip_index_reg[1];
+  assign table_generation = gen_reg[2];
+  assign table_slewing = slew_reg[2];
+  assign table_skip = live_reg[2] & enable & skip_reg[2];
+  assign table_skip_index = skip_index_reg[2];
 
   assign event_tx_frame = event_frame_reg & ~rst;
   assign event_tx_skip = event_skip_reg & ~rst;

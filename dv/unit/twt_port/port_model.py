@@ -136,12 +136,12 @@ class PortModel:
                                  inp["result_tag"], inp["result_flags"], inp["result_theta"],
                                  inp["result_d_ms"])
             index = inp["mark_tag"] % 16
-            self.table_ops.append((x + 2, "write", index, dict(
+            self.table_ops.append((x + 3, "write", index, dict(
                 tag=inp["mark_tag"], t1=t1 % TIME_MOD, gen=inp["mark_generation"],
                 slew=inp["mark_slewing"], answered=False)))
             if skip:
                 events["tx_skip"] = 1
-                self.table_ops.append((x + 2, "skip", self.last_tag % 16, None))
+                self.table_ops.append((x + 3, "skip", self.last_tag % 16, None))
             if self.cur is None or finish:
                 self._start(frame, x + 1)
                 self.pending = None
