@@ -57,7 +57,8 @@ module skd_twt_bound (
   // STAGE 1
   reg stage_valid_reg;
   reg [`SKD_STEP_GEN_W-1:0] gen_ahead_reg;
-  reg [31:0] key_diff_reg;
+  reg [16:0] key_low_reg;  // key(D) - key(T) in two halves, joined in stage 2
+  reg [15:0] key_high_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -66,11 +67,13 @@ module skd_twt_bound (
       stage_valid_reg <= slot_valid & ~slot_change;
     end
     gen_ahead_reg <= bound_generation - slot_generation;
-    key_diff_reg  <= bound_key - slot_end_key;
+    key_low_reg   <= {1'b0, bound_key[15:0]} - {1'b0, slot_end_key[15:0]};
+    key_high_reg  <= bound_key[31:16] - slot_end_key[31:16];
   end
 
   // STAGE 2
-  wire key_after = ~key_diff_reg[31] & (key_diff_reg != 32'd0);
+  wire [15:0] key_high = key_high_reg - {15'd0, key_low_reg[16]};
+  wire key_after = ~key_high[15] & ((key_high != 16'd0) | (key_low_reg[15:0] != 16'd0));
   wire ref_after = ~ref_before_end & ~ref_at_end;
   wire ref_far = ~ref_before_far;
   wire same_gen = gen_ahead_reg == 2'd0;

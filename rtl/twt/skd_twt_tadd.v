@@ -25,11 +25,13 @@ module skd_twt_tadd #(
   wire [31:0] off_ns_wide = {{(32 - OFF_NS_W) {off_ns[OFF_NS_W-1]}}, off_ns};
 
   // STAGE A
-  // The fraction and the nanoseconds are added apart, and the low half of
-  // the seconds is stepped both ways, so that every add is at most 32 bits.
+  // The fraction and the two halves of the nanoseconds are added apart, and
+  // the low half of the seconds is stepped both ways, so that no add is
+  // wider than 25 bits.
   reg [`SKD_FRAC_W-1:0] a_frac_reg;
   reg a_frac_carry_reg;
-  reg [31:0] a_ns_reg;
+  reg [16:0] a_ns_low_reg;  // with its carry
+  reg [15:0] a_ns_high_reg;
   reg [`SKD_SEC_W-1:0] a_sec_reg;
   reg [24:0] a_sec_up_reg;
   reg [24:0] a_sec_down_reg;
@@ -39,15 +41,31 @@ module skd_twt_tadd #(
   always @(posedge clk) begin
     a_frac_reg       <= frac_sum[`SKD_FRAC_W-1:0];
     a_frac_carry_reg <= frac_sum[`SKD_FRAC_W];
-    a_ns_reg         <= {2'b00, ns} + off_ns_wide;
+    a_ns_low_reg     <= {1'b0, ns[15:0]} + {1'b0, off_ns_wide[15:0]};
+    a_ns_high_reg    <= {2'b00, ns[`SKD_NS_W-1:16]} + off_ns_wide[31:16];
     a_sec_reg        <= sec;
     a_sec_up_reg     <= {1'b0, sec[23:0]} + 25'd1;
     a_sec_down_reg   <= {1'b0, sec[23:0]} - 25'd1;
   end
 
   // STAGE B
-  // Three nanosecond candidates, each one 32-bit add with the fraction's
-  // carry as carry-in: as it is, one second less and one second more.
+  // Three nanosecond candidates, the sum as it is, one second less and one
+  // second more, with the fraction's carry as carry-in. Each is formed as a
+  // low half and a high half for either carry of the low half, so every add
+  // is at most 17 bits.
+  function automatic [31:0] candidate(input [16:0] low, input [15:0] high, input carry_in,
+                                      input [31:0] constant);
+    reg [16:0] low_sum;
+    reg [15:0] high_plain;
+    reg [15:0] high_carried;
+    begin
+      low_sum = {1'b0, low[15:0]} + {1'b0, constant[15:0]} + {16'd0, carry_in};
+      high_plain = high + constant[31:16] + {15'd0, low[16]};
+      high_carried = high + (constant[31:16] + 16'd1) + {15'd0, low[16]};
+      candidate = {low_sum[16] ? high_carried : high_plain, low_sum[15:0]};
+    end
+  endfunction
+
   reg [`SKD_FRAC_W-1:0] b_frac_reg;
   // Bits 31 (sign) and 29:0 of the candidates are read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -59,13 +77,11 @@ module skd_twt_tadd #(
   reg [`SKD_SEC_W-1:0] b_sec_up_reg;
   reg [`SKD_SEC_W-1:0] b_sec_down_reg;
 
-  wire [31:0] carry_in = {31'd0, a_frac_carry_reg};
-
   always @(posedge clk) begin
     b_frac_reg <= a_frac_reg;
-    b_same_reg <= a_ns_reg + carry_in;
-    b_less_reg <= a_ns_reg + (32'd0 - NS_PER_SEC) + carry_in;
-    b_more_reg <= a_ns_reg + NS_PER_SEC + carry_in;
+    b_same_reg <= candidate(a_ns_low_reg, a_ns_high_reg, a_frac_carry_reg, 32'd0);
+    b_less_reg <= candidate(a_ns_low_reg, a_ns_high_reg, a_frac_carry_reg, 32'd0 - NS_PER_SEC);
+    b_more_reg <= candidate(a_ns_low_reg, a_ns_high_reg, a_frac_carry_reg, NS_PER_SEC);
     b_sec_reg <= a_sec_reg;
     b_sec_up_reg <= {a_sec_reg[47:24] + {23'd0, a_sec_up_reg[24]}, a_sec_up_reg[23:0]};
     b_sec_down_reg <= {a_sec_reg[47:24] - {23'd0, a_sec_down_reg[24]}, a_sec_down_reg[23:0]};
