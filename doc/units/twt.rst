@@ -152,7 +152,7 @@ waiting at the previous tick is dropped and counted in MARK_UNPAIRED. The
 receive-mark queue holds 4 marks, and a mark that finds it full is dropped
 and counted in MARK_UNPAIRED. So a mark pairs with at most one frame, and
 every receive mark that an enabled port takes is paired, counted in
-MARK_UNPAIRED or emptied, uncounted, by a disable.
+MARK_UNPAIRED or emptied, uncounted, by a disable or a reset.
 
 A decision leaves on ``m_decision_*`` with the reply's tag, t2, t3, station
 generation, status byte and reading, also when the reply is dropped at
