@@ -300,7 +300,7 @@ bit name       meaning
 === ========== ====================================================
 0   VALID      the link was up for this exchange
 1   SAT        a difference, RTT, A or PROD was saturated or not formed
-2   CAL        the port was calibrated when the result was formed
+2   CAL        the port was calibrated at the exchange's decision
 === ========== ====================================================
 
 The master frame of every exchange carries the last result published
@@ -390,7 +390,9 @@ following rules complete the two phases:
   written value.
 
 An exchange uses the A0_p in force at its decision, including every update
-that finished before it.
+that finished before it, and its CAL flag is CALIBRATED of the same cycle.
+A sample that a reply's station reading completes is formed after that
+reply's decision, so it reaches the next exchange at the earliest.
 
 Settings
 --------

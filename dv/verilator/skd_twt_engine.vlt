@@ -13,6 +13,7 @@ public_flat_rw -module "skd_twt_engine" -var "s_exchange_generation"
 public_flat_rw -module "skd_twt_engine" -var "s_exchange_station_generation"
 public_flat_rw -module "skd_twt_engine" -var "s_exchange_ratio"
 public_flat_rw -module "skd_twt_engine" -var "s_exchange_a0"
+public_flat_rw -module "skd_twt_engine" -var "s_exchange_calibrated"
 public_flat_rd -module "skd_twt_engine" -var "s_exchange_ready"
 public_flat_rw -module "skd_twt_engine" -var "s_sample_valid"
 public_flat_rd -module "skd_twt_engine" -var "s_sample_ready"
@@ -32,6 +33,7 @@ public_flat_rd -module "skd_twt_engine" -var "m_exchange_rtt"
 public_flat_rd -module "skd_twt_engine" -var "m_exchange_asymmetry"
 public_flat_rd -module "skd_twt_engine" -var "m_exchange_x"
 public_flat_rd -module "skd_twt_engine" -var "m_exchange_saturated"
+public_flat_rd -module "skd_twt_engine" -var "m_exchange_calibrated"
 public_flat_rd -module "skd_twt_engine" -var "m_sample_valid"
 public_flat_rd -module "skd_twt_engine" -var "m_sample_port"
 public_flat_rd -module "skd_twt_engine" -var "m_sample_value"

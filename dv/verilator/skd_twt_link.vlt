@@ -5,7 +5,6 @@ public_flat_rw -module "skd_twt_link" -var "clk"
 public_flat_rw -module "skd_twt_link" -var "rst"
 public_flat_rw -module "skd_twt_link" -var "enable"
 public_flat_rw -module "skd_twt_link" -var "epoch_tick"
-public_flat_rw -module "skd_twt_link" -var "calibrated"
 public_flat_rw -module "skd_twt_link" -var "rtt_gate"
 public_flat_rw -module "skd_twt_link" -var "link_timeout"
 public_flat_rw -module "skd_twt_link" -var "s_check_rtt"
@@ -19,6 +18,7 @@ public_flat_rw -module "skd_twt_link" -var "s_result_rtt"
 public_flat_rw -module "skd_twt_link" -var "s_result_asymmetry"
 public_flat_rw -module "skd_twt_link" -var "s_result_x"
 public_flat_rw -module "skd_twt_link" -var "s_result_saturated"
+public_flat_rw -module "skd_twt_link" -var "s_result_calibrated"
 public_flat_rd -module "skd_twt_link" -var "link_up"
 public_flat_rd -module "skd_twt_link" -var "result_tag"
 public_flat_rd -module "skd_twt_link" -var "result_flags"

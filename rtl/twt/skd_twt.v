@@ -147,6 +147,7 @@ module skd_twt #(
   wire [DIFF_W-1:0] engine_asymmetry;
   wire [DIFF_W-1:0] engine_x;
   wire engine_saturated;
+  wire engine_calibrated;
   wire [DIFF_W-1:0] check_rtt;
   wire sample_result_valid;
   wire [`SKD_FIB_W-1:0] sample_result_port;
@@ -272,7 +273,6 @@ module skd_twt #(
           .rst                        (rst),
           .enable                     (enable[p]),
           .epoch_tick                 (epoch_tick),
-          .calibrated                 (calibrated[p]),
           .rtt_gate                   (rtt_gate[32*p+:32]),
           .link_timeout               (link_timeout[8*p+:8]),
           .s_check_rtt                (check_rtt),
@@ -286,6 +286,7 @@ module skd_twt #(
           .s_result_asymmetry         (engine_asymmetry),
           .s_result_x                 (engine_x),
           .s_result_saturated         (engine_saturated),
+          .s_result_calibrated        (engine_calibrated),
           .link_up                    (link_up[p]),
           .result_tag                 (result_tag[16*p+:16]),
           .result_flags               (flags),
@@ -374,6 +375,7 @@ module skd_twt #(
       .s_exchange_station_generation(exchange_station_generation),
       .s_exchange_ratio             (ratio),
       .s_exchange_a0                (a0),
+      .s_exchange_calibrated        (calibrated),
       .s_exchange_ready             (exchange_ready),
       .s_sample_valid               (sample_valid),
       .s_sample_ready               (sample_ready),
@@ -393,6 +395,7 @@ module skd_twt #(
       .m_exchange_asymmetry         (engine_asymmetry),
       .m_exchange_x                 (engine_x),
       .m_exchange_saturated         (engine_saturated),
+      .m_exchange_calibrated        (engine_calibrated),
       .m_sample_valid               (sample_result_valid),
       .m_sample_port                (sample_result_port),
       .m_sample_value               (sample_result_value),

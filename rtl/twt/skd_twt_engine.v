@@ -18,6 +18,7 @@ module skd_twt_engine #(
     input  wire [ `SKD_GEN_W*N_FIB-1:0] s_exchange_station_generation,
     input  wire [         32*N_FIB-1:0] s_exchange_ratio,
     input  wire [`SKD_DIFF_W*N_FIB-1:0] s_exchange_a0,
+    input  wire [            N_FIB-1:0] s_exchange_calibrated,
     output wire [            N_FIB-1:0] s_exchange_ready,
 
     // CALIBRATION SAMPLES
@@ -43,6 +44,7 @@ module skd_twt_engine #(
     output wire [`SKD_DIFF_W-1:0] m_exchange_asymmetry,
     output wire [`SKD_DIFF_W-1:0] m_exchange_x,
     output wire                   m_exchange_saturated,
+    output wire                   m_exchange_calibrated,
 
     // SAMPLE RESULTS
     output wire                   m_sample_valid,
@@ -56,7 +58,7 @@ module skd_twt_engine #(
   localparam GEN_W = `SKD_GEN_W;
   localparam DIFF_W = `SKD_DIFF_W;
   localparam FIB_W = `SKD_FIB_W;
-  localparam JOB_W = TAG_W + 4 * TIME_W + 2 * GEN_W + 32 + DIFF_W;
+  localparam JOB_W = TAG_W + 4 * TIME_W + 2 * GEN_W + 32 + DIFF_W + 1;
   localparam QUEUE_DEPTH = 2;
   localparam [1:0] PORT_GAP = 2'd3;  // cycles between two exchanges of one port
   localparam [31:0] LAST_INDEX = N_FIB - 1;
@@ -81,7 +83,8 @@ module skd_twt_engine #(
         s_exchange_generation[p*GEN_W+:GEN_W],
         s_exchange_station_generation[p*GEN_W+:GEN_W],
         s_exchange_ratio[p*32+:32],
-        s_exchange_a0[p*DIFF_W+:DIFF_W]
+        s_exchange_a0[p*DIFF_W+:DIFF_W],
+        s_exchange_calibrated[p]
       };
 
       /* verilator lint_off PINCONNECTEMPTY */
@@ -220,9 +223,10 @@ module skd_twt_engine #(
   wire [ GEN_W-1:0] job_station_generation;
   wire [      31:0] job_ratio;
   wire [DIFF_W-1:0] job_a0;
+  wire              job_calibrated;
 
   assign {job_tag, job_t1, job_t2, job_t3, job_t4, job_generation, job_station_generation, job_ratio,
-          job_a0} = job_reg;
+          job_a0, job_calibrated} = job_reg;
 
   // VALID STAGES
   reg [EXCHANGE_STAGES:1] exchange_stage_reg;
@@ -459,12 +463,18 @@ module skd_twt_engine #(
   );
 
   skd_twt_engine_delay #(
-      .WIDTH(FIB_W + TAG_W + 2 * GEN_W),
+      .WIDTH(FIB_W + TAG_W + 2 * GEN_W + 1),
       .DEPTH(EXCHANGE_STAGES)
   ) u_exchange_id (
       .clk(clk),
-      .in ({issue_port_reg, job_tag, job_generation, job_station_generation}),
-      .out({m_exchange_port, m_exchange_tag, m_exchange_generation, m_exchange_station_generation})
+      .in({issue_port_reg, job_tag, job_generation, job_station_generation, job_calibrated}),
+      .out({
+        m_exchange_port,
+        m_exchange_tag,
+        m_exchange_generation,
+        m_exchange_station_generation,
+        m_exchange_calibrated
+      })
   );
 
   assign m_exchange_valid = exchange_stage_reg[EXCHANGE_STAGES];

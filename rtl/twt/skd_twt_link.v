@@ -6,7 +6,6 @@ module skd_twt_link (
     input wire rst,
     input wire enable,
     input wire epoch_tick,
-    input wire calibrated,
 
     // SETTINGS
     input wire [31:0] rtt_gate,
@@ -26,6 +25,7 @@ module skd_twt_link (
     input wire [`SKD_DIFF_W-1:0] s_result_asymmetry,
     input wire [`SKD_DIFF_W-1:0] s_result_x,
     input wire                   s_result_saturated,
+    input wire                   s_result_calibrated,
 
     // LAST RESULT
     output reg                   link_up,
@@ -155,7 +155,7 @@ module skd_twt_link (
       result_tag <= s_result_tag;
       result_flags[FLAG_VALID] <= valid_flag;
       result_flags[FLAG_SATURATED] <= s_result_saturated;
-      result_flags[FLAG_CALIBRATED] <= calibrated;
+      result_flags[FLAG_CALIBRATED] <= s_result_calibrated;
       result_theta <= s_result_theta;
       result_d_ms <= s_result_d_ms;
       result_rtt <= s_result_rtt;

@@ -147,7 +147,7 @@ class EngineBench:
             getattr(d, name).value = 0
         for name in ["s_exchange_tag", "s_exchange_t1", "s_exchange_t2", "s_exchange_t3", "s_exchange_t4",
                      "s_exchange_generation", "s_exchange_station_generation", "s_exchange_ratio",
-                     "s_exchange_a0", "s_sample_exchange", "s_sample_station", "s_sample_ours",
+                     "s_exchange_a0", "s_exchange_calibrated", "s_sample_exchange", "s_sample_station", "s_sample_ours",
                      "s_sample_bias"]:
             getattr(d, name).value = 0
 
@@ -155,7 +155,7 @@ class EngineBench:
         d = self.dut
         fields = {"tag": (TAG_W, 0), "t1": (TIME_W, 1), "t2": (TIME_W, 2), "t3": (TIME_W, 3),
                   "t4": (TIME_W, 4), "generation": (GEN_W, 5), "station_generation": (GEN_W, 6),
-                  "ratio": (32, 7), "a0": (DIFF_W, 8)}
+                  "ratio": (32, 7), "a0": (DIFF_W, 8), "calibrated": (1, 9)}
         valid = 0
         words = dict.fromkeys(fields, 0)
         for p, job in enumerate(self.exchange_in):
@@ -195,6 +195,7 @@ class EngineBench:
                 "asymmetry": signed(int(d.m_exchange_asymmetry.value), 64),
                 "x": signed(int(d.m_exchange_x.value), 64),
                 "saturated": int(d.m_exchange_saturated.value),
+                "calibrated": int(d.m_exchange_calibrated.value),
                 "generation": int(d.m_exchange_generation.value),
                 "station_generation": int(d.m_exchange_station_generation.value),
                 "cycle": self.cycle,
@@ -257,9 +258,11 @@ def decide(bench, port, rng, job=None, ratio=None, a0=None):
     a0 = rng.randrange(-(1 << 45), 1 << 45) if a0 is None else a0
     tag = rng.randrange(1 << 16)
     gen, sgen = rng.randrange(256), rng.randrange(256)
-    bench.exchange_in[port] = (tag, t1, t2, t3, t4, gen, sgen, ratio, a0)
+    calibrated = rng.randrange(2)
+    bench.exchange_in[port] = (tag, t1, t2, t3, t4, gen, sgen, ratio, a0, calibrated)
     expected = exchange(t1, t2, t3, t4, ratio, a0)
-    expected.update(port=port, tag=tag, generation=gen, station_generation=sgen, decided=bench.cycle)
+    expected.update(port=port, tag=tag, generation=gen, station_generation=sgen, decided=bench.cycle,
+                    calibrated=calibrated)
     bench.pending.append(expected)
     bench.decided_before.append(expected)
 
@@ -280,7 +283,7 @@ def check_exchanges(bench):
             continue
         for w, g in zip(want, got):
             for key in ["tag", "theta", "d_ms", "rtt", "asymmetry", "x", "saturated", "generation",
-                        "station_generation"]:
+                        "station_generation", "calibrated"]:
                 if w[key] != g[key]:
                     bench.fail(f"port {port} tag {w['tag']}: {key} {g[key]} expected {w[key]}")
             latency = g["cycle"] - w["decided"]

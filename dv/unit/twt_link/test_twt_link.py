@@ -89,13 +89,12 @@ class LinkBench:
         start_watchdog(d.clk, 200_000)
         d.enable.value = 1
         d.epoch_tick.value = 0
-        d.calibrated.value = 0
         d.rtt_gate.value = self.model.gate
         d.link_timeout.value = self.model.timeout
         d.s_check_rtt.value = 0
         d.s_result_valid.value = 0
         for name in ("tag", "generation", "station_generation", "theta", "d_ms", "rtt", "asymmetry", "x",
-                     "saturated"):
+                     "saturated", "calibrated"):
             getattr(d, "s_result_" + name).value = 0
         await reset(d.clk, d.rst)
 
@@ -119,7 +118,7 @@ class LinkBench:
                 d.s_result_tag.value = tag
                 d.s_result_rtt.value = rtt & MASK64
                 d.s_result_saturated.value = saturated
-                d.calibrated.value = calibrated
+                d.s_result_calibrated.value = calibrated
                 for name, value in values.items():
                     getattr(d, "s_result_" + name).value = value & MASK64
                 self.model.exchange(tag, rtt, saturated, calibrated, values)
