@@ -251,6 +251,9 @@ async def sum_phase_and_updates(dut):
     bench = await new_bench(dut)
     tag = 100
     for k in (0, 1, 4):
+        bias = signed(rng.randrange(1 << 32), 32) if k == 4 else 0
+        dut.gnss_bias.value = bias & 0xFFFFFFFF
+        bench.model.bias = bias
         await bench.control(True, False, k)
         await bench.control(True, True, k)
         truth = rng.randrange(-(1 << 30), 1 << 30)
