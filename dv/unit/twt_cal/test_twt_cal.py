@@ -149,6 +149,7 @@ class CalBench:
         for _ in range(cycles):
             if self.in_engine and self.in_engine[0][0] == self.cycle:
                 _, value = self.in_engine.pop(0)
+                self.last_return = self.cycle
                 d.s_sample_valid.value = 1
                 d.s_sample_value.value = value & MASK64
                 d.s_sample_out_of_range.value = int(abs(value) >= RANGE)
@@ -425,4 +426,46 @@ async def host_load_and_disable(dut):
     x, gs, gm = noisy(rng, 99, 0)
     await epoch(bench, tag, x, gs, gm)
     bench.check("first sample after reset")
+    bench.finish()
+
+
+@cocotb.test()
+async def host_load_during_update(dut):
+    """A host A0 load in every cycle around a sample's update."""
+    rng = random.Random(25)
+    bench = await new_bench(dut)
+    k = 2
+    await bench.control(True, True, k)
+    tag = 300
+    for _ in range(1 << k):
+        x, gs, gm = noisy(rng, 50_000, 100)
+        await epoch(bench, tag, x, gs, gm)
+        tag += 1
+    bench.check("calibrated")
+    for delay in range(0, 20):
+        s = bench.model.a0 + rng.randrange(-1000, 1000)
+        written = s + rng.randrange(-1000, 1000)
+        await bench.part("exchange", tag, (s, 0, 0))
+        await bench.part("station", tag, (0, 0, True))
+        # the last part, then the load DELAY cycles later
+        dut.s_reading_valid.value = 1
+        dut.s_reading_tag.value = tag
+        dut.s_reading_value.value = 0
+        dut.s_reading_generation.value = 0
+        dut.s_reading_usable.value = 1
+        await bench.step(1 + delay)
+        dut.a0_load.value = 1
+        dut.a0_load_value.value = written & MASK64
+        load_cycle = bench.cycle
+        await bench.step()
+        await bench.step(30)
+        # an update that starts after the load works on the written value
+        if load_cycle <= bench.last_return:
+            want = written + ((s - written) >> k)
+        else:
+            want = written
+        bench.model.a0 = want
+        bench.model.events["sample"] += 1
+        bench.check(f"load {delay} cycles after the last part")
+        tag += 1
     bench.finish()
