@@ -224,22 +224,45 @@ module skd_twt_cal_parts (
   end
 
   // FORMED SAMPLES
-  // A part is taken only when a formed sample would find room.
-  /* verilator lint_off PINCONNECTEMPTY */
-  skd_fifo #(
-      .WIDTH(REQUEST_W),
-      .DEPTH(REQUEST_DEPTH)
-  ) u_request (
-      .clk    (clk),
-      .rst    (rst | ~enable),
-      .s_valid(form),
-      .s_ready(request_room),
-      .s_data ({x_after, station_value_after, reading_value_after, gnss_bias}),
-      .m_valid(m_sample_valid),
-      .m_ready(m_sample_ready),
-      .m_data ({m_sample_exchange, m_sample_station, m_sample_ours, m_sample_bias}),
-      .level  ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // A part is taken only when a formed sample would find room. The queue is
+  // emptied by a disable, so it is kept here rather than in the shared FIFO,
+  // whose reset would then come from a register.
+  localparam REQUEST_ADDR_W = 2;
+
+  reg [REQUEST_W-1:0] request_reg[0:REQUEST_DEPTH-1];
+  reg [REQUEST_ADDR_W-1:0] request_write_reg;
+  reg [REQUEST_ADDR_W-1:0] request_read_reg;
+  reg [REQUEST_ADDR_W:0] request_level_reg;
+
+  wire request_pop = m_sample_valid & m_sample_ready;
+
+  assign request_room = (request_level_reg != REQUEST_DEPTH) & ~rst;
+  assign m_sample_valid = (request_level_reg != 0) & ~rst;
+  assign {m_sample_exchange, m_sample_station, m_sample_ours, m_sample_bias} = request_reg[request_read_reg];
+
+  always @(posedge clk) begin
+    if (form) begin
+      request_reg[request_write_reg] <= {
+        x_after, station_value_after, reading_value_after, gnss_bias
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || !enable) begin
+      request_write_reg <= {REQUEST_ADDR_W{1'b0}};
+      request_read_reg  <= {REQUEST_ADDR_W{1'b0}};
+      request_level_reg <= {(REQUEST_ADDR_W + 1) {1'b0}};
+    end else begin
+      if (form) begin
+        request_write_reg <= request_write_reg + 1'b1;
+      end
+      if (request_pop) begin
+        request_read_reg <= request_read_reg + 1'b1;
+      end
+      request_level_reg <= request_level_reg + {{REQUEST_ADDR_W{1'b0}}, form} -
+          {{REQUEST_ADDR_W{1'b0}}, request_pop};
+    end
+  end
 
 endmodule
