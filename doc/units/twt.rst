@@ -364,9 +364,9 @@ The parts arrive as follows:
 So the station's reading of a reply always arrives before the exchange
 part of the same reply. Parts of one port that arrive in the same cycle are
 taken in the order exchange, station reading, our reading. A part replaces
-an earlier part of the same kind and tag. A slot forms at most one sample,
-and a part that finds its slot's sample formed, with the same tag, is
-ignored. The sample is formed exactly, so g_s - g_m and the factor 2 never
+an earlier part of the same kind and tag. A slot closes when its third part
+arrives, whether or not that forms a sample, and a later part with the same
+tag is then ignored, so a slot forms at most one sample. The sample is formed exactly, so g_s - g_m and the factor 2 never
 overflow, and the range check is made on the exact value.
 
 A sample is formed only while ENABLE and CAL are both set, and it is

@@ -307,3 +307,79 @@ async def exchanges_link_and_calibration(dut):
             if rtag != published[p][n - 1]["tag"] or theta != published[p][n - 1]["theta"]:
                 bench.fail(f"port {p} frame {n}: carries result {rtag} {theta}")
     bench.finish()
+
+
+IRQ_STATUS, IRQ_ENABLE = 0x008, 0x00C
+LINK_UP_BIT, LINK_DOWN_BIT = 1, 2
+
+
+@cocotb.test()
+async def disable_and_reset_in_traffic(dut):
+    """A disable takes the link down with its interrupt; reset in mid-traffic, then an access at once."""
+    epochs = 6
+    start_clock(dut.clk)
+    start_watchdog(dut.clk, (epochs + 3) * EPOCH + 20_000)
+    idle_inputs(dut)
+    await reset(dut.clk, dut.rst)
+    bench = SmokeBench(dut, 52)
+    cocotb.start_soon(bench.clock())
+    fiber_events = []
+
+    async def watch_fiber():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.fiber_event.value):
+                fiber_events.append(bench.cycle)
+
+    cocotb.start_soon(watch_fiber())
+    for p in range(bench.ports):
+        await bench.access(p, RTT_GATE, True, 1 << 20)
+        await bench.access(p, CONTROL, True, 0x1)
+    await bench.access(1, IRQ_ENABLE, True, LINK_UP_BIT)
+    first = bench.cycle + 50
+    for n in range(epochs):
+        bench.plan_epoch(first + n * EPOCH, 500 + n)
+    while bench.cycle < first + 3 * EPOCH - 200:
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    for p in range(bench.ports):
+        if not await bench.access(p, STATUS) & 1:
+            bench.fail(f"port {p}: link down after three exchanges")
+    if len(fiber_events) != 1:
+        bench.fail(f"fiber_event in cycles {fiber_events}, expected once for port 1")
+    await bench.access(0, CONTROL, True, 0x0)
+    await bench.access(0, IRQ_ENABLE, True, LINK_DOWN_BIT)
+    status = await bench.access(0, STATUS)
+    irq = await bench.access(0, IRQ_STATUS)
+    if status & 1 or irq != LINK_UP_BIT | LINK_DOWN_BIT:
+        bench.fail(f"port 0 after a disable: status {status:#x}, interrupts {irq:#x}")
+    before = await bench.access(0, ACCEPTED)
+    while bench.cycle < first + 4 * EPOCH - 200:
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    if await bench.access(0, ACCEPTED) != before:
+        bench.fail("a disabled port accepted an exchange")
+    if await bench.access(1, ACCEPTED) != 4:
+        bench.fail("port 1 did not go on while port 0 was disabled")
+    # reset while the next epoch's frames are under way
+    while bench.cycle < first + 4 * EPOCH + 800:
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst.value = 1
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        if int(dut.m_fib_tx_valid.value) or int(dut.s_reg_ack.value):
+            bench.fail("output during reset")
+    await FallingEdge(dut.clk)
+    dut.rst.value = 0
+    gate = await bench.access(1, RTT_GATE)
+    if gate != 65536:
+        bench.fail(f"RTT_GATE {gate} in the first access after reset")
+    for p in range(bench.ports):
+        for offset in (CONTROL, STATUS, ACCEPTED, RESULT_TAG):
+            value = await bench.access(p, offset)
+            if offset == STATUS:
+                value &= 0xFFFF
+            if value:
+                bench.fail(f"port {p} offset {offset:#x} reads {value:#x} after reset")
+    bench.finish()
