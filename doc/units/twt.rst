@@ -430,10 +430,11 @@ pipelined with one 32-bit add or one 16 x 16 multiply per stage.
 
 The engine issues at most one job per cycle. Each port has a queue of two
 decided exchanges, which takes the R_p and A0_p of the decision cycle with
-them. Only replies from a front end's reply queue of two become exchanges,
+them. Here the cycle of a decision is the cycle in which it leaves the
+front end on ``m_decision_valid``. Only replies from a front end's reply queue of two become exchanges,
 and a reply takes at least 45 cycles to arrive, so the queue never
-overflows. The engine issues a waiting exchange whenever
-there is one, taking the ports in turn from the one after the port it
+overflows. The engine issues a waiting exchange whenever there is one,
+taking the ports in turn from the one after the port it
 served last, and it issues two exchanges of one port at least 4 cycles
 apart, so that the link rules of the first have been applied before the
 second reaches them. A calibration sample is issued only in a cycle in which
