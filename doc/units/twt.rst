@@ -300,7 +300,7 @@ bit name       meaning
 === ========== ====================================================
 0   VALID      the link was up for this exchange
 1   SAT        a difference, RTT, A or PROD was saturated or not formed
-2   CAL        the port was calibrated when the result was formed
+2   CAL        the port was calibrated at the exchange's decision
 === ========== ====================================================
 
 The master frame of every exchange carries the last result published
@@ -364,9 +364,9 @@ The parts arrive as follows:
 So the station's reading of a reply always arrives before the exchange
 part of the same reply. Parts of one port that arrive in the same cycle are
 taken in the order exchange, station reading, our reading. A part replaces
-an earlier part of the same kind and tag. A slot forms at most one sample,
-and a part that finds its slot's sample formed, with the same tag, is
-ignored. The sample is formed exactly, so g_s - g_m and the factor 2 never
+an earlier part of the same kind and tag. A slot closes when its third part
+arrives, whether or not that forms a sample, and a later part with the same
+tag is then ignored, so a slot forms at most one sample. The sample is formed exactly, so g_s - g_m and the factor 2 never
 overflow, and the range check is made on the exact value.
 
 A sample is formed only while ENABLE and CAL are both set, and it is
@@ -390,7 +390,9 @@ following rules complete the two phases:
   written value.
 
 An exchange uses the A0_p in force at its decision, including every update
-that finished before it.
+that finished before it, and its CAL flag is CALIBRATED of the same cycle.
+A sample that a reply's station reading completes is formed after that
+reply's decision, so it reaches the next exchange at the earliest.
 
 Settings
 --------
@@ -428,10 +430,11 @@ pipelined with one 32-bit add or one 16 x 16 multiply per stage.
 
 The engine issues at most one job per cycle. Each port has a queue of two
 decided exchanges, which takes the R_p and A0_p of the decision cycle with
-them. Only replies from a front end's reply queue of two become exchanges,
+them. Here the cycle of a decision is the cycle in which it leaves the
+front end on ``m_decision_valid``. Only replies from a front end's reply queue of two become exchanges,
 and a reply takes at least 45 cycles to arrive, so the queue never
-overflows. The engine issues a waiting exchange whenever
-there is one, taking the ports in turn from the one after the port it
+overflows. The engine issues a waiting exchange whenever there is one,
+taking the ports in turn from the one after the port it
 served last, and it issues two exchanges of one port at least 4 cycles
 apart, so that the link rules of the first have been applied before the
 second reaches them. A calibration sample is issued only in a cycle in which
