@@ -11,15 +11,16 @@ Builds
 
 One parameterized top, ``skd_gnssdo``, serves both builds.
 
-===== ======= ======== ======= ==================================
-build N_IN    N_CH     N_OUT   N_TAU
-===== ======= ======== ======= ==================================
-large 16      18       8       17 (tau = 2^0 to 2^16 epochs)
-small 4       6        2       11 (tau = 2^0 to 2^10 epochs)
-===== ======= ======== ======= ==================================
+===== ======= ======= ======== ======= ==================================
+build N_IN    N_FIB   N_CH     N_OUT   N_TAU
+===== ======= ======= ======== ======= ==================================
+large 16      4       22       8       17 (tau = 2^0 to 2^16 epochs)
+small 4       2       8        2       11 (tau = 2^0 to 2^10 epochs)
+===== ======= ======= ======== ======= ==================================
 
 Channels 0 to N_IN-1 are user inputs, channel N_IN is the GNSS receiver's
-reference pulse and channel N_IN+1 is oscillator B.
+reference pulse, channel N_IN+1 is oscillator B and channel N_IN+2+p is the
+receive mark of fiber port p (N_CH = N_IN + 2 + N_FIB).
 
 Time bases
 ----------
@@ -65,7 +66,7 @@ one record per cycle. Nothing after the merge stalls, so the record buses carry
    number, and the rest of the record waits in a payload RAM with a free-slot
    list. The loopback decision is taken here.
 #. Routing (``skd_tsc``). To the stream, ``skd_gref``, ``skd_pm``, the loopback
-   tracker and the histogram.
+   tracker, the histogram and the fiber ports.
 
 Reorder across steps and latency changes
 -----------------------------------------
@@ -170,7 +171,7 @@ Loop actuation (srv to tod)
 
 Host register windows (csr to units)
   ``skd_csr`` decodes AXI byte address bits 15:10 into windows of 1 KiB and
-  forwards window w (1 to 10) to its unit as ``reg_req[w-1]``, a one-cycle
+  forwards window w (1 to 11) to its unit as ``reg_req[w-1]``, a one-cycle
   request with the shared ``reg_write``, ``reg_addr`` (byte address in the
   window) and ``reg_wdata``. The unit answers with exactly one ``reg_ack``
   pulse 1 to 16 cycles later, with ``reg_rdata`` and ``reg_err`` (unmapped
@@ -198,6 +199,55 @@ skd_avar    0x300 to 0x7FF
 Interrupt events
   Each unit drives one-cycle event pulses into ``irq_events``, whose bit
   numbers are the interrupt status bits in ``skd_defines.vh``.
+
+Link marks ``mark_*`` (tod to twt)
+  One ``mark_valid[p]`` pulse per issued link mark of port p, at most 8
+  cycles after the cycle in which its pulse is high, with ``mark_tag`` (low
+  16 bits of the epoch number of its tick), ``mark_generation``,
+  ``mark_slewing`` and ``mark_time`` (the realized time, rounded down to a
+  fine unit). ``link_enable`` and ``link_phase`` come back from ``skd_twt``
+  and are sampled at the tick. ``tod_generation`` counts steps and slew
+  starts and ends, and ``tick_tag`` is the tag of ``grid_time``.
+
+Receive marks ``fib_*`` and the delivery bound (tsc to twt)
+  Every live record of a fiber channel that is not CAL and not a loopback
+  sample leaves the routing stage on ``fib_*`` with its port, corrected time
+  and step generation. ``delivery_bound`` is {step generation, sort key}
+  below which every record has left the routing stage, and
+  ``step_generation`` is the step generation of ``tod_time``.
+
+Readings ``reading_*`` (pm to twt) and ``gnss_mode`` (gref)
+  One reading of e_T per epoch in which it is valid, handed over at the
+  program start, with the epoch's tag, its generation and a usable flag
+  (tracking, and no generation change from the tick to the hand-over).
+  ``gnss_mode`` is the mode of ``skd_gref`` (0 tracking, 1 acquisition, 2
+  holdover).
+
+Fiber ports
+-----------
+
+Release 1.1 adds N_FIB two-way fiber time-transfer ports in ``skd_twt``
+(doc/units/twt.rst). Each port has a link mark output driven like a pulse
+output, a byte stream in each direction and the station's mark on a channel
+of its own. The changes around the new unit are these:
+
+- ``skd_tsc``, ``skd_dnl`` and ``skd_lbk`` take N_IN and N_FIB and carry N_CH
+  channels. The merge carries 22 events in 32 cycles, the histogram takes at
+  most 22 hits in 48 cycles against its 24, and the loopback scheduler places
+  22 injections well inside the 10 us epoch (doc/units/dnl.rst, Histogram and
+  hit queue, and doc/units/lbk.rst, Injection schedule).
+- A fiber channel is calibrated by code density and gets loopback
+  injections like a user channel. The host sets its live window around the
+  station's expected mark.
+- ``skd_tsc`` routes the receive marks to ``skd_twt`` and exports the
+  delivery bound, so that a reply is paired only after every mark that can
+  pair with it has been delivered.
+- ``skd_tod`` issues the link marks and counts a generation of steps and
+  slews, ``skd_pm`` hands over its reading of each epoch and ``skd_gref``
+  exports its mode.
+- ``skd_csr`` forwards window 11 (0x2C00) and sets interrupt bit 16 (fiber)
+  from ``fiber_event``. The build register carries N_FIB in bits 27:24, and
+  the version reads 1.1.
 
 Departures from the plan
 ------------------------
