@@ -529,6 +529,13 @@ begin
 end;
 
 -- REPLY FRAMES
+procedure lost_without_fault();
+begin
+  if stopped & quiet >= QUIET_TICKS & enabled then
+    error "exchange lost with no fault";
+  end;
+end;
+
 -- fate 0 on time, 1 lost, 2 corrupt, 3 late, 4 duplicated
 ruleset j : job_i; fate : 0..4 do
 rule "reply first byte"
@@ -583,18 +590,14 @@ begin
     if reply_count < REPLY_DEPTH then
       replies[reply_count] := rx_reply;
       reply_count := reply_count + 1;
+    elsif rx_reply.clean then
+      lost_without_fault();
     end;
   end;
   end_rx();
 end;
 
 -- PAIRING DECISION
-procedure lost_without_fault();
-begin
-  if stopped & quiet >= QUIET_TICKS & enabled then
-    error "exchange lost with no fault";
-  end;
-end;
 
 rule "decision"
   head_due()
@@ -660,6 +663,7 @@ begin
 
   -- check 6, steps and slews
   if passes & (!table[s].gen_same | table[s].slewing | slewing | r.stepped) then
+    if !slewing then lost_without_fault(); end;
     passes := false;
   end;
 
