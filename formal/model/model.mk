@@ -10,7 +10,7 @@ MODEL_LIMIT   ?= 300
 RUMUR         ?= rumur
 MODEL_CC      ?= cc
 
-.PHONY: model $(addprefix model-,$(MODELS))
+.PHONY: model model-counterexamples $(addprefix model-,$(MODELS))
 
 model: $(addprefix model-,$(MODELS))
 
@@ -34,3 +34,7 @@ $(addprefix model-,$(MODELS)): model-%: $(MODEL_BUILD)/%
 	  grep -A3 "error trace for" $(MODEL_BUILD)/$*.log; \
 	  echo "model $*: FAIL, see $(MODEL_BUILD)/$*.log"; exit 1; fi; \
 	echo "model $*: PASS"
+
+# Each counterexample of the notes is found again in a changed copy.
+model-counterexamples:
+	BUILD=$(BUILD) MODEL_LIMIT=$(MODEL_LIMIT) MODEL_THREADS=$(MODEL_THREADS) $(PYTHON) $(MODEL_DIR)/counterexamples.py
