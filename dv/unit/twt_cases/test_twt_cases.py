@@ -73,6 +73,7 @@ class CaseBench:
         self.cycle = 0
         self.events = {}
         self.exchanges = {}  # epoch -> times of its exchange
+        self.hold = None  # (cycle, time): the bound stays at or below time until cycle
         self.errors = []
 
     def fail(self, text):
@@ -140,7 +141,10 @@ class CaseBench:
         d.s_fib_rx_first.value = rx_first
         d.s_fib_rx_last.value = rx_last
         d.tod_time.value = to_time(tod(self.cycle))
-        d.delivery_bound.value = tod(self.cycle - BOUND_LAG) % (1 << 32)
+        bound = tod(self.cycle - BOUND_LAG)
+        if self.hold and self.cycle < self.hold[0]:
+            bound = min(bound, self.hold[1])
+        d.delivery_bound.value = bound % (1 << 32)
 
     async def clock(self):
         while True:
@@ -296,3 +300,40 @@ async def duplicate_reply_back_to_back(dut):
     await bench.expect("ACCEPTED", ACCEPTED, 3)
     await bench.expect("link", STATUS, 1, 1)
     bench.finish()
+
+
+async def decision_at_tick(dut, seed, late):
+    """The decision of reply 0 is held until the second tick after its mark
+    arrived, and falls in the cycle of that tick or, with late, one after."""
+    bench, first = await start(dut, seed, 3)
+    bench.plan_epoch(0, first, 900)
+    bench.plan_epoch(1, first + EPOCH, 0, mark=False)
+    bench.plan_epoch(2, first + 2 * EPOCH, 0, mark=False)
+    # the bound passes T in cycle c, so the decision comes in c + 3
+    tick = first + 2 * EPOCH
+    bench.hold = (tick - 3 + int(late), tod(first))
+    await bench.until(read_at(first, 2))
+    if late:
+        await bench.expect("NO_MARK", NO_MARK, 1)
+        await bench.expect("MARK_UNPAIRED", MARK_UNPAIRED, 1)
+        await bench.expect("ACCEPTED", ACCEPTED, 0)
+    else:
+        await bench.expect("NO_MARK", NO_MARK, 0)
+        await bench.expect("MARK_UNPAIRED", MARK_UNPAIRED, 0)
+        await bench.expect("ACCEPTED", ACCEPTED, 1)
+        tag, flags, rtt = await bench.result()
+        if (tag, flags & VALID, rtt) != (900, 0, bench.rtt(0, 0)):
+            bench.fail(f"result {tag} {flags:#x} {rtt}, expected 900 invalid {bench.rtt(0, 0)}")
+    bench.finish()
+
+
+@cocotb.test()
+async def decision_in_the_cycle_of_a_tick(dut):
+    """P1: a tick in the cycle of a decision acts after it, so the waiting mark pairs."""
+    await decision_at_tick(dut, 65, False)
+
+
+@cocotb.test()
+async def decision_in_the_cycle_after_a_tick(dut):
+    """P1: a tick in the cycle before a decision drops the waiting mark first."""
+    await decision_at_tick(dut, 66, True)
