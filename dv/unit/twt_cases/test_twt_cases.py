@@ -19,6 +19,8 @@ BOUND_LAG = 60
 D_MAX = (1 << 31) * 10**9
 
 CONTROL, STATUS = 0x000, 0x004
+WIN_BEFORE, WIN_AFTER = 0x028, 0x02C
+MULTI_MARK = 0x0B0
 RESULT_TAG, RTT_LO = 0x040, 0x054
 DUPLICATE, NO_MARK, MARK_UNPAIRED = 0x0A8, 0x0AC, 0x0B4
 OUTLIER, ACCEPTED = 0x0BC, 0x0C0
@@ -83,7 +85,7 @@ class CaseBench:
         self.events.setdefault(cycle, []).append((kind, payload))
 
     def plan_epoch(self, index, tick_cycle, tag, mark=True, reply_late=False, reply_copies=1,
-                   mark_shift=0):
+                   mark_shift=0, reply_at=100 * FINE_NS):
         """Plan epoch index. reply_late sends the reply one epoch later, 300 ns
         before the next epoch's receive mark, and mark_shift times the
         receive mark later by that many fine units."""
@@ -101,7 +103,7 @@ class CaseBench:
         if reply_late:
             sof = cycle_at(t4 + EPOCH * PERIOD - 300 * FINE_NS)
         else:
-            sof = cycle_at(t4 - mark_shift + 100 * FINE_NS)
+            sof = cycle_at(t4 - mark_shift + reply_at)
         frame = reply_frame(tag, t2, t3)
         for copy in range(reply_copies):
             start = sof + copy * (len(frame) + 8)
@@ -337,3 +339,27 @@ async def decision_in_the_cycle_of_a_tick(dut):
 async def decision_in_the_cycle_after_a_tick(dut):
     """P1: a tick in the cycle before a decision drops the waiting mark first."""
     await decision_at_tick(dut, 66, True)
+
+
+@cocotb.test()
+async def widest_windows_inside_the_epoch(dut):
+    """C4: WIN_BEFORE + WIN_AFTER, a frame and the bound's lag just inside an
+    epoch, replies at either edge of the station's range; every exchange pairs."""
+    epochs = 8
+    bench, first = await start(dut, 67, epochs)
+    # ns, with 94 ns of frame and 125 ns of lag in 5 us; the early edge
+    # stays after our mark, which the station's reply cannot precede
+    before, after = 3500, 1000
+    await bench.access(WIN_BEFORE, True, before)
+    await bench.access(WIN_AFTER, True, after)
+    for n in range(epochs):
+        edge = (before - 20) if n % 2 else -(after - 20)
+        bench.plan_epoch(n, first + n * EPOCH, 60 + n, reply_at=edge * FINE_NS)
+    # the last reply, at the late edge, is decided in the epoch after it
+    await bench.until(read_at(first, epochs))
+    await bench.expect("ACCEPTED", ACCEPTED, epochs)
+    await bench.expect("NO_MARK", NO_MARK, 0)
+    await bench.expect("MULTI_MARK", MULTI_MARK, 0)
+    await bench.expect("MARK_UNPAIRED", MARK_UNPAIRED, 0)
+    await bench.expect("link", STATUS, 1, 1)
+    bench.finish()
