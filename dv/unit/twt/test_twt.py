@@ -1,0 +1,449 @@
+import random
+
+import cocotb
+
+import twt
+from twt_bench import (DECISION_SLACK, RESULT_CYCLES, Station, TwtBench, fine_of_ns)
+
+ENABLE, CAL = 1, 2
+ALL_IRQ = 0xF
+FAULT_ROWS = ["phy", "restart", "short", "long", "type", "crc", "queue", "stale", "dup",
+              "no_mark", "multi_mark", "stepped", "early_mark"]
+
+
+async def started(dut, **kwargs):
+    bench = TwtBench(dut, **kwargs)
+    await bench.start()
+    return bench
+
+
+def enable(bench, ports=None, control=ENABLE, phase_ns=500):
+    for port in range(bench.n_fib) if ports is None else ports:
+        bench.port_reg(port, twt.REG_IRQ_ENABLE, ALL_IRQ)
+        bench.port_reg(port, twt.REG_PHASE, phase_ns)
+        bench.port_reg(port, twt.REG_CONTROL, control)
+
+
+def model_counter(bench, port, name):
+    return bench.model.ports[port].counters[name]
+
+
+def scenario(condition, text):
+    # A check on the stimulus, read from the model: it fails the test when
+    # the case did not reach what it was written for.
+    assert condition, f"scenario not reached: {text}"
+
+
+async def finish(bench):
+    bench.check_counters()
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_STATUS, label="STATUS")
+        bench.port_reg(port, twt.REG_IRQ_STATUS, label="IRQ_STATUS")
+        bench.port_reg(port, twt.REG_A0_LO, label="A0_LO")
+        bench.port_reg(port, twt.REG_A0_HI, label="A0_HI")
+    await bench.drain()
+    bench.expect()
+    scenario(bench.frames_checked or not any(p.counters["TX_FRAMES"] for p in bench.model.ports),
+             "master frames compared")
+
+
+@cocotb.test()
+async def registers(dut):
+    """Reset values, SLVERR, field widths, shadowing, counter clears and an
+    access in the first cycle after reset."""
+    bench = await started(dut)
+    offsets = sorted(twt.readable_offsets())
+    for port in range(4):
+        for offset in offsets:
+            bench.port_reg(port, offset, label=f"reset value port {port}")
+        for offset in (0x03C, 0x064, 0x07C, 0x0CC, 0x0FC):
+            bench.port_reg(port, offset, label="unlisted offset")
+    await bench.drain()
+    for port in range(bench.n_fib):
+        for offset, data in ((twt.REG_WIN_BEFORE, 0x12345), (twt.REG_WIN_AFTER, 0xFFFF1234),
+                             (twt.REG_RTT_GATE, 0xDEADBEEF), (twt.REG_CAL_GATE, 0x8000_0001),
+                             (twt.REG_LINK_TIMEOUT, 0), (twt.REG_IRQ_ENABLE, 0xFF),
+                             (twt.REG_CONTROL, 0x1F00)):
+            bench.port_reg(port, offset, data)
+            bench.port_reg(port, offset, label="read back")
+        bench.port_reg(port, twt.REG_LINK_TIMEOUT, 0x1FF)
+        bench.port_reg(port, twt.REG_LINK_TIMEOUT, label="LINK_TIMEOUT 8 bits")
+        for offset in (twt.REG_PHASE, twt.REG_TX_DELAY, twt.REG_R, twt.REG_GNSS_BIAS,
+                       twt.REG_A0_LO, twt.REG_A0_HI):
+            bench.port_reg(port, offset, 0xC000_0000 | (port << 8) | offset)
+            bench.port_reg(port, offset, label="shadowed, before the tick")
+    await bench.epochs(1)
+    await bench.epochs(1)
+    for port in range(bench.n_fib):
+        for offset in (twt.REG_PHASE, twt.REG_TX_DELAY, twt.REG_R, twt.REG_GNSS_BIAS,
+                       twt.REG_A0_LO, twt.REG_A0_HI):
+            bench.port_reg(port, offset, label="shadowed, after the tick")
+        bench.port_reg(port, twt.REG_PHASE, 500)
+        bench.port_reg(port, twt.REG_A0_HI, 0)
+        bench.port_reg(port, twt.REG_A0_LO, 0)
+        bench.port_reg(port, twt.REG_A0_HI, 0)
+        bench.port_reg(port, twt.REG_R, 0)
+        bench.port_reg(port, twt.REG_TX_DELAY, 0)
+        bench.port_reg(port, twt.REG_RTT_GATE, 65536)
+        bench.port_reg(port, twt.REG_WIN_BEFORE, 2000)
+        bench.port_reg(port, twt.REG_WIN_AFTER, 500)
+        bench.port_reg(port, twt.REG_LINK_TIMEOUT, 4)
+        bench.port_reg(port, twt.REG_CONTROL, ENABLE)
+    await bench.epochs(4)
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.COUNTER_OFFSET["TX_FRAMES"], 0x5A5A)
+        bench.port_reg(port, twt.COUNTER_OFFSET["RX_FRAMES"], 0)
+        bench.port_reg(port, twt.REG_IRQ_STATUS, 0x5)
+    bench.check_counters()
+    await bench.drain()
+    scenario(model_counter(bench, 0, "ACCEPTED") >= 2, "exchanges before the clears")
+    await bench.run(900)
+    await bench.reset(access={"addr": twt.REG_CONTROL, "data": None, "label": "first access",
+                              "check": True, "store": None})
+    for offset in offsets:
+        bench.port_reg(bench.n_fib - 1, offset, label="after reset")
+    await bench.drain()
+    await finish(bench)
+
+
+@cocotb.test()
+async def exchanges(dut):
+    """Clean exchanges on every port: frames, results, link up, counters."""
+    bench = await started(dut, seed=2)
+    for port, station in enumerate(bench.stations):
+        bench.stations[port] = Station(bench.rng, d_ms_ns=200 + 50 * port, d_sm_ns=230 + 40 * port,
+                                       theta_ns=-300 + 170 * port)
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_TX_DELAY, 1000 + port)
+        bench.port_reg(port, twt.REG_R, -(1 << 28) + port * 12345)
+    enable(bench)
+    for _ in range(8):
+        await bench.epochs(1)
+    for port in range(bench.n_fib):
+        scenario(bench.model.ports[port].link_up, f"link of port {port} up")
+        scenario(model_counter(bench, port, "ACCEPTED") >= 6, f"exchanges of port {port}")
+    await finish(bench)
+
+
+@cocotb.test()
+async def reply_table(dut):
+    """Every row of the reply table on port 0, clean traffic on the others."""
+    bench = await started(dut, seed=3)
+    bench.port_reg(0, twt.REG_WIN_BEFORE, 1000)
+    enable(bench)
+    await bench.epochs(3)
+    for row in FAULT_ROWS:
+        bench.stations[0].faults[(bench.epoch + 1) & 0xFFFF] = [row]
+        await bench.epochs(1)
+        await bench.epochs(1)
+        bench.check_counters(0)
+    # our own slew
+    await bench.next_epoch()
+    bench.at(bench.tick_cycle(400), lambda now: bench.set_slewing(True))
+    bench.at(bench.tick_cycle(2600), lambda now: bench.set_slewing(False))
+    await bench.epochs(1)
+    await bench.epochs(1)
+    await bench.next_epoch()
+    bench.at(bench.tick_cycle(20), lambda now: bench.set_slewing(True))
+    bench.at(bench.tick_cycle(600), lambda now: bench.set_slewing(False))
+    await bench.epochs(2)
+    # a receive mark with no reply, and a stale tag from 16 epochs back
+    bench.at(bench.tick_cycle(2400), lambda now: bench.send_record(0, bench.fine(bench.cycle)))
+    await bench.epochs(3)
+    for name in ("RX_PHY", "RX_RESTART", "RX_LENGTH", "RX_TYPE", "RX_CRC", "QUEUE_FULL", "STALE",
+                 "DUPLICATE", "NO_MARK", "MULTI_MARK", "STEPPED", "MARK_UNPAIR"):
+        scenario(model_counter(bench, 0, name) >= 1, f"{name} counted")
+    scenario(model_counter(bench, 0, "RX_LENGTH") == 2, "short and long frames")
+    scenario(model_counter(bench, 0, "STEPPED") >= 3, "station flag, slew at decision, slew at mark")
+    await finish(bench)
+
+
+def read_a0(bench, port, store):
+    bench.port_reg(port, twt.REG_A0_LO, store=store, label="A0_LO")
+    bench.port_reg(port, twt.REG_A0_HI, store=store, label="A0_HI")
+
+
+@cocotb.test()
+async def f1_sum_then_updates(dut):
+    """A0 after the sum phase is the mean of its 2^K samples, then each
+    update pulls it by 2^-K of the difference."""
+    bench = await started(dut, seed=4)
+    k = 2
+    for station in bench.stations:
+        station.reading_noise = 3000
+    enable(bench, control=ENABLE | CAL | k << 8)
+    history = {port: [] for port in range(bench.n_fib)}
+    for _ in range(12):
+        await bench.epochs(1)
+        for port in range(bench.n_fib):
+            store = []
+            read_a0(bench, port, store)
+            history[port].append(store)
+        await bench.drain()
+    for port in range(bench.n_fib):
+        samples = [value for index, value in bench.model.samples if index == port]
+        scenario(len(samples) >= (1 << k) + 4, f"sum phase and updates on port {port}")
+        exact = history[port][-1]
+        a0 = twt.signed(exact[1] << 32 | exact[0], 64)
+        mean = twt.expected_offset(samples, k)
+        updates = len(samples) - (1 << k)
+        assert abs(a0 - mean) <= updates + 1, \
+            f"port {port}: A0 {a0}, float64 recursion {mean:.3f} over {len(samples)} samples"
+        first = twt.sample_mean(samples[:1 << k])
+        scenario(bench.model.ports[port].calibrated, "calibrated")
+        loaded = sum(samples[:1 << k]) >> k
+        assert abs(loaded - first) < 1, f"port {port}: sum phase {loaded}, float64 mean {first}"
+    await finish(bench)
+
+
+@cocotb.test()
+async def f2_reading_ahead(dut):
+    """The reply to exchange n carries the station's reading of epoch n+1,
+    and one sample still forms per epoch."""
+    bench = await started(dut, seed=5)
+    for station in bench.stations:
+        station.reading_ahead = 1
+        station.reading_noise = 1000
+    enable(bench, control=ENABLE | CAL | 1 << 8)
+    await bench.epochs(4)
+    counts = []
+    for _ in range(6):
+        await bench.epochs(1)
+        counts.append(model_counter(bench, 0, "SAMPLES"))
+        bench.port_reg(0, twt.COUNTER_OFFSET["SAMPLES"], label="SAMPLES")
+    steps = [b - a for a, b in zip(counts, counts[1:])]
+    scenario(steps == [1] * len(steps), f"one sample per epoch, model formed {steps}")
+    await finish(bench)
+
+
+@cocotb.test()
+async def f3_steps_and_restart(dut):
+    """A step in acquisition at either end forms no sample, and sixteen gate
+    rejections in a row restart the calibration."""
+    bench = await started(dut, seed=6)
+    for station in bench.stations:
+        station.reading_noise = 500
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_CAL_GATE, fine_of_ns(50))
+    enable(bench, control=ENABLE | CAL | 1 << 8)
+    await bench.epochs(5)
+    before = model_counter(bench, 0, "SAMPLES")
+    # our step in acquisition, at the start of an epoch
+    await bench.next_epoch()
+    bench.set_gnss_mode(1)
+    bench.at(bench.tick_cycle(20), lambda now: bench.step_time(fine_of_ns(700)))
+    await bench.epochs(1)
+    bench.set_gnss_mode(0)
+    await bench.next_epoch()
+    # the pm unit calls the reading usable; the generations still differ
+    bench.reading_usable = True
+    bench.at(bench.tick_cycle(20), lambda now: bench.step_time(fine_of_ns(300)))
+    await bench.epochs(1)
+    bench.reading_usable = None
+    # a station step between its reading and the exchange
+    for station in bench.stations:
+        station.faults[(bench.epoch + 1) & 0xFFFF] = ["station_step"]
+    await bench.epochs(2)
+    formed = model_counter(bench, 0, "SAMPLES") - before
+    scenario(formed <= 1, f"steps formed {formed} samples in four epochs")
+    # sixteen rejections in a row
+    for station in bench.stations:
+        station.reading_offset = fine_of_ns(200)
+    for _ in range(20):
+        await bench.epochs(1)
+    scenario(bench.model.ports[0].irq_status & twt.IRQ_CAL_RESTART, "calibration restarted")
+    await bench.epochs(3)
+    await finish(bench)
+
+
+@cocotb.test()
+async def f4_late_reply(dut):
+    """A late reply while the link is down does not bring it up, and while
+    it is up it is an outlier."""
+    bench = await started(dut, seed=7)
+    enable(bench)
+    await bench.next_epoch()
+    first = bench.epoch & 0xFFFF
+    for station in bench.stations:
+        station.faults[(first + 1) & 0xFFFF] = ["late"]
+    await bench.epochs(1)
+    await bench.epochs(1)
+    scenario(not bench.model.ports[0].link_up, "link still down after the late reply")
+    await bench.epochs(1)
+    scenario(not bench.model.ports[0].link_up, "link still down after the reply after it")
+    await bench.epochs(2)
+    scenario(bench.model.ports[0].link_up, "link up on two clean exchanges")
+    for station in bench.stations:
+        station.faults[(bench.epoch + 1) & 0xFFFF] = ["late"]
+    await bench.epochs(3)
+    scenario(model_counter(bench, 0, "OUTLIER") == 1, "one outlier")
+    scenario(bench.model.ports[0].link_up, "link stayed up")
+    await finish(bench)
+
+
+@cocotb.test()
+async def tag_wrap(dut):
+    """Tags run past 2^16 with the link up."""
+    bench = await started(dut, seed=8, first_epoch=65529)
+    enable(bench, control=ENABLE | CAL)
+    await bench.epochs(12)
+    scenario(bench.epoch > 65536 + 3, "tags wrapped")
+    scenario(bench.model.ports[0].link_up, "link up across the wrap")
+    scenario(model_counter(bench, 0, "OUTLIER") == 0, "no outlier")
+    await finish(bench)
+
+
+@cocotb.test()
+async def interval_change(dut):
+    """The mark period changes twice while the link is up."""
+    bench = await started(dut, seed=9)
+    enable(bench)
+    await bench.epochs(4)
+    bench.epoch_cycles = 4200
+    await bench.epochs(4)
+    bench.epoch_cycles = 3000
+    await bench.epochs(4)
+    for port in range(bench.n_fib):
+        scenario(bench.model.ports[port].link_up, "link up")
+        scenario(model_counter(bench, port, "ACCEPTED") >= 10, "an exchange every epoch")
+    await finish(bench)
+
+
+@cocotb.test()
+async def disable_and_reset(dut):
+    """Disable in mid-exchange and re-enable, then reset in mid-exchange
+    with a register access in the first cycle after reset."""
+    bench = await started(dut, seed=10)
+    enable(bench, control=ENABLE | CAL | 1 << 8)
+    await bench.epochs(4)
+    await bench.next_epoch()
+    bench.at(bench.tick_cycle(500), lambda now: bench.port_reg(0, twt.REG_CONTROL, CAL | 1 << 8))
+    await bench.epochs(1)
+    scenario(not bench.model.ports[0].link_up, "link down on disable")
+    await bench.epochs(1)
+    bench.port_reg(0, twt.REG_CONTROL, ENABLE | CAL | 1 << 8)
+    await bench.epochs(4)
+    scenario(bench.model.ports[0].link_up, "link up again")
+    await bench.run_until(bench.next_tick + 700)
+    await bench.reset(access={"addr": twt.REG_CONTROL, "data": None, "label": "first access",
+                              "check": True, "store": None})
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_STATUS, label="STATUS after reset")
+        bench.port_reg(port, twt.REG_RESULT_TAG, label="RESULT_TAG after reset")
+    await bench.drain()
+    await bench.run(3000)
+    bench.expect()
+    enable(bench)
+    await bench.epochs(5)
+    scenario(bench.model.ports[0].link_up, "link up after reset")
+    await finish(bench)
+
+
+@cocotb.test()
+async def link_lost_and_regained(dut):
+    """The station falls silent past LINK_TIMEOUT and comes back."""
+    bench = await started(dut, seed=11)
+    bench.port_reg(1 % bench.n_fib, twt.REG_LINK_TIMEOUT, 2)
+    enable(bench)
+    await bench.epochs(4)
+    for station in bench.stations:
+        station.silent = True
+    await bench.epochs(6)
+    scenario(not bench.model.ports[0].link_up, "link lost")
+    for station in bench.stations:
+        station.silent = False
+    await bench.epochs(4)
+    scenario(bench.model.ports[0].link_up, "link regained")
+    await finish(bench)
+
+
+@cocotb.test()
+async def same_cycle(dut):
+    """Every port decides in the same cycle, and every result is out within
+    200 cycles."""
+    bench = await started(dut, seed=12)
+    bench.same_code = True
+    for port in range(bench.n_fib):
+        station = Station(random.Random(1), theta_ns=100)
+        station.d_sm += port * 3
+        bench.stations[port] = station
+    enable(bench)
+    for _ in range(5):
+        await bench.next_epoch()
+        start = len(bench.decision_cycles)
+        for _ in range(bench.epoch_cycles):
+            if len(bench.decision_cycles) > start:
+                break
+            await bench.step()
+        scenario(len(bench.decision_cycles) > start, "a decision in the epoch")
+        cycle, decided = bench.decision_cycles[-1]
+        scenario(len(decided) == bench.n_fib, f"all ports decided in cycle {cycle}: {decided}")
+        await bench.run_until(cycle + RESULT_CYCLES + DECISION_SLACK)
+        for port in range(bench.n_fib):
+            bench.port_reg(port, twt.REG_RESULT_TAG, label=f"result {port} within 200 cycles")
+            bench.port_reg(port, twt.REG_RESULT_TAG + 0x14, label=f"RTT {port}")
+        await bench.drain()
+        await bench.epochs(1)
+    await finish(bench)
+
+
+@cocotb.test()
+async def backpressure(dut):
+    """Transmit back-pressure, and a frame held past the next mark."""
+    bench = await started(dut, seed=13)
+    for port in range(bench.n_fib):
+        bench.tx_ready_rate[port] = 0.3 + 0.2 * port
+    enable(bench)
+    await bench.epochs(4)
+    await bench.next_epoch()
+    bench.at(bench.tick_cycle(250), lambda now: bench.tx_hold.__setitem__(0, bench.epoch_cycles))
+    await bench.epochs(4)
+    scenario(model_counter(bench, 0, "TX_SKIP") == 1, "one exchange skipped")
+    scenario(model_counter(bench, 0, "STALE") == 1, "its reply stale")
+    await finish(bench)
+
+
+async def random_traffic(dut, seed):
+    bench = await started(dut, seed=100 + seed)
+    rng = random.Random(seed)
+    faults = FAULT_ROWS + ["late", "drop", "station_step", "no_reading"]
+    for station in bench.stations:
+        station.jitter = rng.randrange(fine_of_ns(1) // 4)
+        station.reading_noise = 2000
+        station.gaps = True
+    for port in range(bench.n_fib):
+        bench.tx_ready_rate[port] = rng.choice((1.0, 0.7, 0.4))
+        bench.port_reg(port, twt.REG_WIN_BEFORE, 1000)
+        bench.port_reg(port, twt.REG_LINK_TIMEOUT, rng.randrange(1, 5))
+    enable(bench, control=ENABLE | CAL | 1 << 8)
+    for _ in range(20):
+        for port, station in enumerate(bench.stations):
+            if rng.random() < 0.3:
+                station.faults[(bench.epoch + 1) & 0xFFFF] = [rng.choice(faults)]
+        port = rng.randrange(bench.n_fib)
+        choice = rng.randrange(5)
+        if choice == 0:
+            bench.port_reg(port, twt.REG_TX_DELAY, rng.randrange(-5000, 5000) & twt.MASK32)
+        elif choice == 1:
+            bench.port_reg(port, twt.REG_R, rng.randrange(-(1 << 31), 1 << 31) & twt.MASK32)
+        elif choice == 2:
+            bench.port_reg(port, twt.REG_GNSS_BIAS, rng.randrange(-50000, 50000) & twt.MASK32)
+        elif choice == 3:
+            bench.port_reg(port, twt.REG_RTT_GATE, rng.choice((65536, 1 << 20)))
+        await bench.epochs(1)
+    await finish(bench)
+
+
+@cocotb.test()
+async def random_seed_1(dut):
+    await random_traffic(dut, 1)
+
+
+@cocotb.test()
+async def random_seed_2(dut):
+    await random_traffic(dut, 2)
+
+
+@cocotb.test()
+async def random_seed_3(dut):
+    await random_traffic(dut, 3)
