@@ -75,7 +75,7 @@ def bound_passed(bound, generation, key):
     bound_generation, bound_key = bound >> 32, bound & MASK32
     if bound_generation == generation:
         return signed(bound_key - key, 32) > 0
-    return (bound_generation - generation) % 4 == 1
+    return (bound_generation - generation) % 4 in (1, 2)
 
 
 def time_bytes(word):
@@ -204,10 +204,8 @@ class Port:
         self.marks = []            # receive marks: [time word, fine, generation, aged]
         self.slots = [None] * SLOTS
         self.link_up = False
-        self.previous = None       # (tag, rtt, accepted) of the exchange before
-        self.last_rtt = None
-        self.missed_ticks = 0
-        self.accepted_since_tick = False
+        self.memory = None         # (tag, rtt) of the last accepted exchange
+        self.ticks_since_accepted = 0
 
     @property
     def enabled(self):
@@ -227,7 +225,8 @@ class Port:
 
     def raise_irq(self, bit):
         self.irq_status |= bit
-        self.unit.irq_events.append((self.index, bit))
+        if self.irq_enable & bit:
+            self.unit.irq_events.append((self.index, bit))
 
     def status_byte(self, gnss_mode):
         return (int(gnss_mode == 0) | int(gnss_mode == 2) << 1 | int(self.calibrated) << 2
@@ -237,6 +236,8 @@ class Port:
         if up != self.link_up:
             self.link_up = up
             self.raise_irq(IRQ_LINK_UP if up else IRQ_LINK_DOWN)
+            if not up:
+                self.memory = None
 
     # TICK
     def tick(self):
@@ -253,21 +254,27 @@ class Port:
                 mark[3] = True
                 kept.append(mark)
         self.marks = kept
-        self.missed_ticks = 0 if self.accepted_since_tick else self.missed_ticks + 1
-        self.accepted_since_tick = False
-        if self.link_up and self.missed_ticks >= max(self.settings["link_timeout"], 1):
+        self.ticks_since_accepted += 1
+        if self.link_up and self.ticks_since_accepted >= self.settings["link_timeout"]:
             self.set_link(False)
 
     # TRANSMIT
     def mark(self, now, tag, generation, slewing, time):
+        if not self.enabled:
+            return
         self.last_mark_tag = tag
-        for frame in self.frames:
+        kept = []
+        for index, frame in enumerate(self.frames):
             if not frame[2]:
                 frame[2] = True
                 self.count("TX_SKIP")
                 entry = self.table[frame[0] % TABLE_SIZE]
                 if entry is not None and entry["tag"] == frame[0]:
                     entry["valid"] = False
+            # only the oldest frame can have offered its first byte
+            if index == 0:
+                kept.append(frame)
+        self.frames = kept
         t1 = time_add(time, self.shadow["tx_delay"])
         self.table[tag % TABLE_SIZE] = {"tag": tag, "t1": t1, "generation": generation,
                                         "slewing": bool(slewing), "valid": True,
@@ -312,11 +319,26 @@ class Port:
             self.count("RX_FRAMES")
             if len(self.replies) >= REPLY_QUEUE:
                 self.count("QUEUE_FULL")
-            else:
-                reply = parse_reply(data)
-                reply["t_sof"] = frame["t_sof"]
-                reply["sof_generation"] = frame["sof_generation"]
-                self.replies.append(reply)
+                return
+            reply = parse_reply(data)
+            reply["t_sof"] = frame["t_sof"]
+            reply["sof_generation"] = frame["sof_generation"]
+            reply["win_before"] = self.settings["win_before"]
+            reply["win_after"] = self.settings["win_after"]
+            entry = self.table[reply["tag"] % TABLE_SIZE]
+            if entry is None or not entry["valid"] or entry["tag"] != reply["tag"]:
+                self.count("STALE")
+                self.unit.decisions.append((self.index, reply["tag"], "STALE"))
+                self.station_reading(reply)
+                return
+            if entry["answered"]:
+                self.count("DUPLICATE")
+                self.unit.decisions.append((self.index, reply["tag"], "DUPLICATE"))
+                self.station_reading(reply)
+                return
+            entry["answered"] = True
+            reply["entry"] = dict(entry)
+            self.replies.append(reply)
 
     def receive_mark(self, time, generation):
         if not self.enabled:
@@ -331,7 +353,7 @@ class Port:
         if not self.replies:
             return False
         reply = self.replies[0]
-        end_key = (sort_key(reply["t_sof"]) + self.settings["win_after"] * FINE_PER_NS) & MASK32
+        end_key = (sort_key(reply["t_sof"]) + reply["win_after"] * FINE_PER_NS) & MASK32
         return bound_passed(now.bound, reply["sof_generation"], end_key)
 
     def decide(self, now):
@@ -341,17 +363,11 @@ class Port:
         return reply, outcome
 
     def checks(self, now, reply):
-        entry = self.table[reply["tag"] % TABLE_SIZE]
-        if entry is None or not entry["valid"] or entry["tag"] != reply["tag"]:
-            self.count("STALE")
-            return "STALE"
-        if entry["answered"]:
-            self.count("DUPLICATE")
-            return "DUPLICATE"
-        entry["answered"] = True
+        entry = reply["entry"]
+        self.station_reading(reply)
         t_sof = tod_to_fine(reply["t_sof"])
-        start = t_sof - self.settings["win_before"] * FINE_PER_NS
-        end = t_sof + self.settings["win_after"] * FINE_PER_NS
+        start = t_sof - reply["win_before"] * FINE_PER_NS
+        end = t_sof + reply["win_after"] * FINE_PER_NS
         generation = reply["sof_generation"]
         kept, inside = [], []
         for mark in self.marks:
@@ -369,6 +385,7 @@ class Port:
             return "NO_MARK"
         if len(inside) > 1:
             self.count("MULTI_MARK")
+            self.count("MARK_UNPAIR", len(inside))
             return "MULTI_MARK"
         if (now.generation != entry["generation"] or entry["slewing"] or now.slewing
                 or reply["status"] & 2):
@@ -380,30 +397,25 @@ class Port:
     def exchange(self, now, reply, entry, t4):
         result = exchange(entry["t1"], reply["t2"], reply["t3"], t4, self.shadow["r"],
                           self.shadow["a0"])
-        accepted, valid = True, self.link_up
+        valid = self.link_up
+        memory = self.memory
         if self.link_up:
-            if abs(result["rtt"] - self.last_rtt) > self.settings["rtt_gate"]:
-                accepted = False
-        else:
-            previous = self.previous
-            if (previous is not None and previous[2]
-                    and (reply["tag"] - previous[0]) % (1 << 16) == 1
-                    and abs(result["rtt"] - previous[1]) <= self.settings["rtt_gate"]):
-                self.set_link(True)
-                valid = True
-        self.previous = (reply["tag"], result["rtt"], accepted)
-        if not accepted:
-            self.count("OUTLIER")
-            return
+            if abs(result["rtt"] - memory[1]) > self.settings["rtt_gate"]:
+                self.count("OUTLIER")
+                return
+        elif (memory is not None and (reply["tag"] - memory[0]) % (1 << 16) == 1
+                and abs(result["rtt"] - memory[1]) <= self.settings["rtt_gate"]):
+            self.set_link(True)
+            valid = True
+        self.memory = (reply["tag"], result["rtt"])
         self.count("ACCEPTED")
-        self.last_rtt = result["rtt"]
-        self.accepted_since_tick = True
+        self.ticks_since_accepted = 0
         flags = int(valid) * FLAG_VALID | int(result["sat"]) * FLAG_SAT
         flags |= int(self.calibrated) * FLAG_CAL
         self.result = {"tag": reply["tag"], "flags": flags, "theta": result["theta"],
                        "d_ms": result["d_ms"], "rtt": result["rtt"], "a": result["a"]}
         self.unit.published.append((self.index, dict(self.result)))
-        if valid:
+        if valid and not result["sat"]:
             self.part(reply["tag"], "x", (result["x"], entry["generation"], reply["generation"]))
 
     def station_reading(self, reply):
@@ -426,9 +438,9 @@ class Port:
         slot[kind] = value
         if slot["done"] or None in (slot["gm"], slot["gs"], slot["x"]):
             return
-        slot["done"] = True
-        if not self.cal:
+        if not (self.cal and self.enabled):
             return
+        slot["done"] = True
         x, our_generation, station_generation = slot["x"]
         gm, gm_generation, gm_usable = slot["gm"]
         gs, gs_generation, gs_usable = slot["gs"]
@@ -472,10 +484,12 @@ class Port:
 
     # HOST
     def disable(self):
+        # A frame already offered is sent to its end, and skipped by no later mark.
         was_up = self.link_up
-        frames = self.frames
+        frames = [[tag, frame, True] for tag, frame, skipped in self.frames[:1]]
         self.clear_traffic()
         self.frames = frames
+        self.sum_phase = False
         if was_up:
             self.raise_irq(IRQ_LINK_DOWN)
 
@@ -483,12 +497,12 @@ class Port:
         data &= MASK32
         if offset == REG_CONTROL:
             old = self.control
-            self.control = data & 0x1F03
+            self.control = (data & 0x3) | min((data >> 8) & 0x1F, 16) << 8
             if old & 1 and not data & 1:
                 self.disable()
-            if data & 2 and not old & 2:
+            if data & 3 == 3 and old & 3 != 3:
                 self.begin_sum()
-            if not data & 2:
+            if data & 3 != 3:
                 self.sum_phase = False
         elif offset == REG_IRQ_STATUS:
             self.irq_status &= ~data & 0xF
@@ -515,7 +529,7 @@ class Port:
         elif offset == REG_CAL_GATE:
             self.settings["cal_gate"] = data
         elif offset == REG_LINK_TIMEOUT:
-            self.settings["link_timeout"] = data & 0xFF
+            self.settings["link_timeout"] = max(data & 0xFF, 1)
         elif offset in COUNTER_OFFSET.values():
             name = COUNTERS[(offset - COUNTER_BASE) // 4]
             self.counters[name] = 0
@@ -527,10 +541,11 @@ class Port:
 
     def read(self, offset):
         if offset == REG_CONTROL:
-            return (self.control & 0x3) | min((self.control >> 8) & 0x1F, 16) << 8
+            return self.control
         if offset == REG_STATUS:
             return (int(self.link_up) | int(self.calibrated) << 1 | int(self.sum_phase) << 2
-                    | (self.samples_summed & 0xFF) << 8 | self.last_mark_tag << 16)
+                    | (self.samples_summed & 0xFF if self.sum_phase else 0) << 8
+                    | self.last_mark_tag << 16)
         if offset == REG_IRQ_STATUS:
             return self.irq_status
         if offset == REG_IRQ_ENABLE:
@@ -556,7 +571,7 @@ class Port:
         if offset == REG_CAL_GATE:
             return self.settings["cal_gate"]
         if offset == REG_LINK_TIMEOUT:
-            return max(self.settings["link_timeout"], 1)
+            return self.settings["link_timeout"]
         if offset == REG_RESULT_TAG:
             self.copy = dict(self.result)
             return self.copy["tag"] | (self.copy["flags"] & 7) << 16
@@ -617,7 +632,6 @@ class TwtModel:
         for port in self.ports:
             if port.enabled and port.decision_due(now):
                 reply, outcome = port.decide(now)
-                port.station_reading(reply)
                 decided.append((port.index, outcome))
         return decided
 
@@ -626,7 +640,7 @@ class TwtModel:
         return [port.enabled for port in self.ports]
 
     def link_phase(self):
-        return [port.shadow["phase"] for port in self.ports]
+        return [port.pending.get("phase", port.shadow["phase"]) for port in self.ports]
 
     def fiber_event_expected(self):
         return bool(self.irq_events)

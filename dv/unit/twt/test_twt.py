@@ -9,6 +9,8 @@ ENABLE, CAL = 1, 2
 ALL_IRQ = 0xF
 FAULT_ROWS = ["phy", "restart", "short", "long", "type", "crc", "queue", "stale", "dup",
               "no_mark", "multi_mark", "stepped", "early_mark"]
+RANDOM_FAULTS = [row for row in FAULT_ROWS if row != "queue"] + [
+    "hold", "late", "drop", "station_step", "no_reading"]
 
 
 async def started(dut, **kwargs):
@@ -133,7 +135,14 @@ async def reply_table(dut):
     enable(bench)
     await bench.epochs(3)
     for row in FAULT_ROWS:
-        bench.stations[0].faults[(bench.epoch + 1) & 0xFFFF] = [row]
+        tag = bench.epoch + 1
+        if row == "queue":
+            # two replies held back and sent with the third fill the reply queue
+            bench.stations[0].faults[tag & 0xFFFF] = ["hold"]
+            bench.stations[0].faults[(tag + 1) & 0xFFFF] = ["hold"]
+            await bench.epochs(2)
+        else:
+            bench.stations[0].faults[tag & 0xFFFF] = [row]
         await bench.epochs(1)
         await bench.epochs(1)
         bench.check_counters(0)
@@ -406,7 +415,7 @@ async def backpressure(dut):
 async def random_traffic(dut, seed):
     bench = await started(dut, seed=100 + seed)
     rng = random.Random(seed)
-    faults = FAULT_ROWS + ["late", "drop", "station_step", "no_reading"]
+    faults = RANDOM_FAULTS
     for station in bench.stations:
         station.jitter = rng.randrange(fine_of_ns(1) // 4)
         station.reading_noise = 2000
@@ -414,7 +423,7 @@ async def random_traffic(dut, seed):
     for port in range(bench.n_fib):
         bench.tx_ready_rate[port] = rng.choice((1.0, 0.7, 0.4))
         bench.port_reg(port, twt.REG_WIN_BEFORE, 1000)
-        bench.port_reg(port, twt.REG_LINK_TIMEOUT, rng.randrange(1, 5))
+        bench.port_reg(port, twt.REG_LINK_TIMEOUT, rng.randrange(1, 6))
     enable(bench, control=ENABLE | CAL | 1 << 8)
     for _ in range(20):
         for port, station in enumerate(bench.stations):

@@ -44,6 +44,7 @@ class Station:
         self.silent = False
         self.faults = {}                  # tag: list of faults
         self.gaps = False
+        self.held = []
 
     def reading(self, epoch_tag, our_reading):
         noise = self.rng.randint(-self.reading_noise, self.reading_noise) if self.reading_noise else 0
@@ -309,7 +310,7 @@ class TwtBench:
             if bool(enable >> port & 1) != expected_enable:
                 self.error(f"link_enable[{port}] {enable >> port & 1}, expected {int(expected_enable)}")
             port_phase = (phase >> (30 * port)) & ((1 << 30) - 1)
-            expected_phase = self.model.ports[port].shadow["phase"]
+            expected_phase = self.model.link_phase()[port]
             if port_phase != expected_phase:
                 self.error(f"link_phase[{port}] {port_phase}, expected {expected_phase}")
             if not (enable >> port & 1) or not self.marks_enabled or (port, tag) in self.skip_marks:
@@ -488,10 +489,13 @@ class TwtBench:
         if "restart" in faults:
             plan.append((bytes(reply[:12]), set(), False))
         plan.append((bytes(reply), errors, True))
-        if "dup" in faults or "queue" in faults:
+        if "dup" in faults:
             plan.append((bytes(reply), set(), True))
-        if "queue" in faults:
-            plan.append((bytes(reply), set(), True))
+        if "hold" in faults:
+            # held back, with no receive mark, and sent ahead of the next reply
+            station.held.extend(plan)
+            return
+        plan, station.held = station.held + plan, []
         self._send(port, sof_cycle, plan, station.gaps)
         if "no_mark" not in faults:
             self._record(port, t4)
