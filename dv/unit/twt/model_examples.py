@@ -125,6 +125,30 @@ check("status", model.host_read(0x004), (1 | 9 << 16, 0))
 check("result tag", model.host_read(0x040), (8 | 1 << 16, 0))
 check("rtt lo", model.host_read(0x054), (600 * NS, 0))
 
+# A STALE REPLY IS DECIDED AT ITS END, AND TWO MARKS IN THE WINDOW ARE BOTH UNPAIRED
+stale = twt.reply_frame(1, 99, tod_pack(20, 0, 0), tod_pack(20, 0, 0), 0, 99, 0, 0, 0)
+for index, byte in enumerate(stale):
+    model.rx_byte(now_at(0, tod_pack(20, 9500, 0)), 0, byte, index == 0, index == len(stale) - 1, False)
+check("stale at once", (port.counters["STALE"], port.replies), (1, []))
+mark = tod_pack(20, 12000, 0)
+model.mark(now_at(0, mark), 0, 10, 3, False, mark)
+model.frame_sent(0)
+model.receive_mark(0, tod_pack(20, 12900, 0), 0)
+model.receive_mark(0, tod_pack(20, 13000, 0), 0)
+reply = twt.reply_frame(1, 10, tod_pack(20, 12300, 0), tod_pack(20, 12800, 0), 5, 10, 1, 5, 0)
+for index, byte in enumerate(reply):
+    model.rx_byte(now_at(0, tod_pack(20, 12850, 0)), 0, byte, index == 0, index == len(reply) - 1, False)
+check("multi", model.decide(now_at(0, mark, 3, bound_time=tod_pack(20, 13351, 0))), [(0, "MULTI_MARK")])
+check("both unpaired", port.counters["MARK_UNPAIR"], 2)
+
+# THE TIMEOUT CLEARS THE MEMORY OF THE LAST EXCHANGE
+for _ in range(3):
+    model.tick()
+check("up before the timeout", port.link_up, True)
+model.tick()
+check("down at the fourth tick", (port.link_up, port.memory), (False, None))
+check("link down raised", port.irq_status & twt.IRQ_LINK_DOWN, twt.IRQ_LINK_DOWN)
+
 # CALIBRATION, K = 1: the sum phase, then a gated update, then 16 rejections
 model.host_write(0x034, 1000)                 # CAL_GATE
 model.host_write(0x000, 0x0103)

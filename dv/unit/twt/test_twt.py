@@ -70,6 +70,9 @@ async def registers(dut):
             bench.port_reg(port, offset, label="read back")
         bench.port_reg(port, twt.REG_LINK_TIMEOUT, 0x1FF)
         bench.port_reg(port, twt.REG_LINK_TIMEOUT, label="LINK_TIMEOUT 8 bits")
+        for offset in (twt.REG_STATUS, twt.REG_RESULT_TAG, 0x044, 0x060):
+            bench.port_reg(port, offset, 0xFFFF_FFFF)
+            bench.port_reg(port, offset, label="read-only after a write")
         for offset in (twt.REG_PHASE, twt.REG_TX_DELAY, twt.REG_R, twt.REG_GNSS_BIAS,
                        twt.REG_A0_LO, twt.REG_A0_HI):
             bench.port_reg(port, offset, 0xC000_0000 | (port << 8) | offset)
@@ -187,21 +190,27 @@ async def f1_sum_then_updates(dut):
         for port in range(bench.n_fib):
             store = []
             read_a0(bench, port, store)
-            history[port].append(store)
+            formed = sum(1 for index, _ in bench.model.samples if index == port)
+            history[port].append((formed, store))
         await bench.drain()
+    count = 1 << k
     for port in range(bench.n_fib):
         samples = [value for index, value in bench.model.samples if index == port]
-        scenario(len(samples) >= (1 << k) + 4, f"sum phase and updates on port {port}")
-        exact = history[port][-1]
-        a0 = twt.signed(exact[1] << 32 | exact[0], 64)
-        mean = twt.expected_offset(samples, k)
-        updates = len(samples) - (1 << k)
-        assert abs(a0 - mean) <= updates + 1, \
-            f"port {port}: A0 {a0}, float64 recursion {mean:.3f} over {len(samples)} samples"
-        first = twt.sample_mean(samples[:1 << k])
-        scenario(bench.model.ports[port].calibrated, "calibrated")
-        loaded = sum(samples[:1 << k]) >> k
-        assert abs(loaded - first) < 1, f"port {port}: sum phase {loaded}, float64 mean {first}"
+        scenario(len(samples) >= count + 4, f"sum phase and updates on port {port}")
+        scenario(all(abs(value) < twt.SAMPLE_LIMIT for value in samples), "samples in range")
+        checked = 0
+        for formed, store in history[port]:
+            if formed < count:
+                continue
+            a0 = twt.signed(store[1] << 32 | store[0], 64)
+            # A0 as float64 statistics: the mean of the first 2^K samples,
+            # then each update with weight 2^-K. Each floor loses under one unit.
+            expected = twt.expected_offset(samples[:formed], k)
+            updates = formed - count
+            assert abs(a0 - expected) < updates + 1, \
+                f"port {port}: A0 {a0} after {formed} samples, float64 {expected:.3f}"
+            checked += 1
+        scenario(checked >= 4, f"A0 compared after the sum phase and its updates on port {port}")
     await finish(bench)
 
 
