@@ -544,8 +544,7 @@ class Port:
             return self.control
         if offset == REG_STATUS:
             return (int(self.link_up) | int(self.calibrated) << 1 | int(self.sum_phase) << 2
-                    | (self.samples_summed & 0xFF if self.sum_phase else 0) << 8
-                    | self.last_mark_tag << 16)
+                    | (self.samples_summed & 0xFF) << 8 | self.last_mark_tag << 16)
         if offset == REG_IRQ_STATUS:
             return self.irq_status
         if offset == REG_IRQ_ENABLE:

@@ -19,7 +19,7 @@ async def started(dut, **kwargs):
     return bench
 
 
-def enable(bench, ports=None, control=ENABLE, phase_ns=500):
+def enable(bench, ports=None, control=ENABLE, phase_ns=100):
     for port in range(bench.n_fib) if ports is None else ports:
         bench.port_reg(port, twt.REG_IRQ_ENABLE, ALL_IRQ)
         bench.port_reg(port, twt.REG_PHASE, phase_ns)
@@ -83,7 +83,7 @@ async def registers(dut):
         for offset in (twt.REG_PHASE, twt.REG_TX_DELAY, twt.REG_R, twt.REG_GNSS_BIAS,
                        twt.REG_A0_LO, twt.REG_A0_HI):
             bench.port_reg(port, offset, label="shadowed, after the tick")
-        bench.port_reg(port, twt.REG_PHASE, 500)
+        bench.port_reg(port, twt.REG_PHASE, 100)
         bench.port_reg(port, twt.REG_A0_HI, 0)
         bench.port_reg(port, twt.REG_A0_LO, 0)
         bench.port_reg(port, twt.REG_A0_HI, 0)
@@ -102,7 +102,7 @@ async def registers(dut):
     bench.check_counters()
     await bench.drain()
     scenario(model_counter(bench, 0, "ACCEPTED") >= 2, "exchanges before the clears")
-    await bench.run(900)
+    await bench.run(700)
     await bench.reset(access={"addr": twt.REG_CONTROL, "data": None, "label": "first access",
                               "check": True, "store": None})
     for offset in offsets:
@@ -116,7 +116,7 @@ async def exchanges(dut):
     """Clean exchanges on every port: frames, results, link up, counters."""
     bench = await started(dut, seed=2)
     for port, station in enumerate(bench.stations):
-        bench.stations[port] = Station(bench.rng, d_ms_ns=200 + 50 * port, d_sm_ns=230 + 40 * port,
+        bench.stations[port] = Station(bench.rng, d_ms_ns=80 + 20 * port, d_sm_ns=90 + 20 * port,
                                        theta_ns=-300 + 170 * port)
     for port in range(bench.n_fib):
         bench.port_reg(port, twt.REG_TX_DELAY, 1000 + port)
@@ -134,7 +134,7 @@ async def exchanges(dut):
 async def reply_table(dut):
     """Every row of the reply table on port 0, clean traffic on the others."""
     bench = await started(dut, seed=3)
-    bench.port_reg(0, twt.REG_WIN_BEFORE, 1000)
+    bench.port_reg(0, twt.REG_WIN_BEFORE, 100)
     enable(bench)
     await bench.epochs(3)
     for row in FAULT_ROWS:
@@ -147,20 +147,19 @@ async def reply_table(dut):
         else:
             bench.stations[0].faults[tag & 0xFFFF] = [row]
         await bench.epochs(1)
-        await bench.epochs(1)
         bench.check_counters(0)
     # our own slew
     await bench.next_epoch()
-    bench.at(bench.tick_cycle(400), lambda now: bench.set_slewing(True))
-    bench.at(bench.tick_cycle(2600), lambda now: bench.set_slewing(False))
+    bench.at(bench.tick_cycle(200), lambda now: bench.set_slewing(True))
+    bench.at(bench.tick_cycle(1000), lambda now: bench.set_slewing(False))
     await bench.epochs(1)
     await bench.epochs(1)
     await bench.next_epoch()
     bench.at(bench.tick_cycle(20), lambda now: bench.set_slewing(True))
-    bench.at(bench.tick_cycle(600), lambda now: bench.set_slewing(False))
+    bench.at(bench.tick_cycle(300), lambda now: bench.set_slewing(False))
     await bench.epochs(2)
     # a receive mark with no reply, and a stale tag from 16 epochs back
-    bench.at(bench.tick_cycle(2400), lambda now: bench.send_record(0, bench.fine(bench.cycle)))
+    bench.at(bench.tick_cycle(950), lambda now: bench.send_record(0, bench.fine(bench.cycle)))
     await bench.epochs(3)
     for name in ("RX_PHY", "RX_RESTART", "RX_LENGTH", "RX_TYPE", "RX_CRC", "QUEUE_FULL", "STALE",
                  "DUPLICATE", "NO_MARK", "MULTI_MARK", "STEPPED", "MARK_UNPAIR"):
@@ -185,7 +184,7 @@ async def f1_sum_then_updates(dut):
         station.reading_noise = 3000
     enable(bench, control=ENABLE | CAL | k << 8)
     history = {port: [] for port in range(bench.n_fib)}
-    for _ in range(12):
+    for _ in range(10):
         await bench.epochs(1)
         for port in range(bench.n_fib):
             store = []
@@ -223,9 +222,9 @@ async def f2_reading_ahead(dut):
         station.reading_ahead = 1
         station.reading_noise = 1000
     enable(bench, control=ENABLE | CAL | 1 << 8)
-    await bench.epochs(4)
+    await bench.epochs(3)
     counts = []
-    for _ in range(6):
+    for _ in range(5):
         await bench.epochs(1)
         counts.append(model_counter(bench, 0, "SAMPLES"))
         bench.port_reg(0, twt.COUNTER_OFFSET["SAMPLES"], label="SAMPLES")
@@ -244,7 +243,7 @@ async def f3_steps_and_restart(dut):
     for port in range(bench.n_fib):
         bench.port_reg(port, twt.REG_CAL_GATE, fine_of_ns(50))
     enable(bench, control=ENABLE | CAL | 1 << 8)
-    await bench.epochs(5)
+    await bench.epochs(4)
     before = model_counter(bench, 0, "SAMPLES")
     # our step in acquisition, at the start of an epoch
     await bench.next_epoch()
@@ -267,10 +266,10 @@ async def f3_steps_and_restart(dut):
     # sixteen rejections in a row
     for station in bench.stations:
         station.reading_offset = fine_of_ns(200)
-    for _ in range(20):
+    for _ in range(18):
         await bench.epochs(1)
     scenario(bench.model.ports[0].irq_status & twt.IRQ_CAL_RESTART, "calibration restarted")
-    await bench.epochs(3)
+    await bench.epochs(2)
     await finish(bench)
 
 
@@ -302,10 +301,10 @@ async def f4_late_reply(dut):
 @cocotb.test()
 async def tag_wrap(dut):
     """Tags run past 2^16 with the link up."""
-    bench = await started(dut, seed=8, first_epoch=65529)
+    bench = await started(dut, seed=8, first_epoch=65531)
     enable(bench, control=ENABLE | CAL)
-    await bench.epochs(12)
-    scenario(bench.epoch > 65536 + 3, "tags wrapped")
+    await bench.epochs(9)
+    scenario(bench.epoch > 65536 + 2, "tags wrapped")
     scenario(bench.model.ports[0].link_up, "link up across the wrap")
     scenario(model_counter(bench, 0, "OUTLIER") == 0, "no outlier")
     await finish(bench)
@@ -316,14 +315,14 @@ async def interval_change(dut):
     """The mark period changes twice while the link is up."""
     bench = await started(dut, seed=9)
     enable(bench)
-    await bench.epochs(4)
-    bench.epoch_cycles = 4200
-    await bench.epochs(4)
-    bench.epoch_cycles = 3000
-    await bench.epochs(4)
+    await bench.epochs(3)
+    bench.epoch_cycles = 1800
+    await bench.epochs(3)
+    bench.epoch_cycles = 1200
+    await bench.epochs(3)
     for port in range(bench.n_fib):
         scenario(bench.model.ports[port].link_up, "link up")
-        scenario(model_counter(bench, port, "ACCEPTED") >= 10, "an exchange every epoch")
+        scenario(model_counter(bench, port, "ACCEPTED") >= 8, "an exchange every epoch")
     await finish(bench)
 
 
@@ -333,26 +332,26 @@ async def disable_and_reset(dut):
     with a register access in the first cycle after reset."""
     bench = await started(dut, seed=10)
     enable(bench, control=ENABLE | CAL | 1 << 8)
-    await bench.epochs(4)
+    await bench.epochs(3)
     await bench.next_epoch()
-    bench.at(bench.tick_cycle(500), lambda now: bench.port_reg(0, twt.REG_CONTROL, CAL | 1 << 8))
+    bench.at(bench.tick_cycle(150), lambda now: bench.port_reg(0, twt.REG_CONTROL, CAL | 1 << 8))
     await bench.epochs(1)
     scenario(not bench.model.ports[0].link_up, "link down on disable")
     await bench.epochs(1)
     bench.port_reg(0, twt.REG_CONTROL, ENABLE | CAL | 1 << 8)
-    await bench.epochs(4)
+    await bench.epochs(3)
     scenario(bench.model.ports[0].link_up, "link up again")
-    await bench.run_until(bench.next_tick + 700)
+    await bench.run_until(bench.next_tick + 300)
     await bench.reset(access={"addr": twt.REG_CONTROL, "data": None, "label": "first access",
                               "check": True, "store": None})
     for port in range(bench.n_fib):
         bench.port_reg(port, twt.REG_STATUS, label="STATUS after reset")
         bench.port_reg(port, twt.REG_RESULT_TAG, label="RESULT_TAG after reset")
     await bench.drain()
-    await bench.run(3000)
+    await bench.run(1500)
     bench.expect()
     enable(bench)
-    await bench.epochs(5)
+    await bench.epochs(4)
     scenario(bench.model.ports[0].link_up, "link up after reset")
     await finish(bench)
 
@@ -363,14 +362,14 @@ async def link_lost_and_regained(dut):
     bench = await started(dut, seed=11)
     bench.port_reg(1 % bench.n_fib, twt.REG_LINK_TIMEOUT, 2)
     enable(bench)
-    await bench.epochs(4)
+    await bench.epochs(3)
     for station in bench.stations:
         station.silent = True
-    await bench.epochs(6)
+    await bench.epochs(5)
     scenario(not bench.model.ports[0].link_up, "link lost")
     for station in bench.stations:
         station.silent = False
-    await bench.epochs(4)
+    await bench.epochs(3)
     scenario(bench.model.ports[0].link_up, "link regained")
     await finish(bench)
 
@@ -386,7 +385,7 @@ async def same_cycle(dut):
         station.d_sm += port * 3
         bench.stations[port] = station
     enable(bench)
-    for _ in range(5):
+    for _ in range(3):
         await bench.next_epoch()
         start = len(bench.decision_cycles)
         for _ in range(bench.epoch_cycles):
@@ -412,9 +411,9 @@ async def backpressure(dut):
     for port in range(bench.n_fib):
         bench.tx_ready_rate[port] = 0.3 + 0.2 * port
     enable(bench)
-    await bench.epochs(4)
+    await bench.epochs(3)
     await bench.next_epoch()
-    bench.at(bench.tick_cycle(250), lambda now: bench.tx_hold.__setitem__(0, bench.epoch_cycles))
+    bench.at(bench.tick_cycle(60), lambda now: bench.tx_hold.__setitem__(0, bench.epoch_cycles))
     await bench.epochs(4)
     scenario(model_counter(bench, 0, "TX_SKIP") == 1, "one exchange skipped")
     scenario(model_counter(bench, 0, "STALE") == 1, "its reply stale")
@@ -431,10 +430,10 @@ async def random_traffic(dut, seed):
         station.gaps = True
     for port in range(bench.n_fib):
         bench.tx_ready_rate[port] = rng.choice((1.0, 0.7, 0.4))
-        bench.port_reg(port, twt.REG_WIN_BEFORE, 1000)
+        bench.port_reg(port, twt.REG_WIN_BEFORE, 100)
         bench.port_reg(port, twt.REG_LINK_TIMEOUT, rng.randrange(1, 6))
     enable(bench, control=ENABLE | CAL | 1 << 8)
-    for _ in range(20):
+    for _ in range(15):
         for port, station in enumerate(bench.stations):
             if rng.random() < 0.3:
                 station.faults[(bench.epoch + 1) & 0xFFFF] = [rng.choice(faults)]

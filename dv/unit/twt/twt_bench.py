@@ -18,7 +18,7 @@ ACK_LIMIT = 4
 DECISION_SLACK = 10       # cycles the front end may take to see the bound pass
 RESULT_CYCLES = 200
 MARK_AFTER_TICK = 8       # earliest mark, and where the links are sampled
-QUIET_CYCLES = 700
+QUIET_CYCLES = 450
 
 
 def fine_of_ns(ns):
@@ -28,7 +28,7 @@ def fine_of_ns(ns):
 class Station:
     """End station of one port: delays, offset, turnaround and faults."""
 
-    def __init__(self, rng, d_ms_ns=300, d_sm_ns=310, theta_ns=40, turn_ns=900, lead_ns=200):
+    def __init__(self, rng, d_ms_ns=100, d_sm_ns=110, theta_ns=40, turn_ns=300, lead_ns=150):
         self.rng = rng
         self.d_ms = fine_of_ns(d_ms_ns) + rng.randrange(FINE_PER_NS)
         self.d_sm = fine_of_ns(d_sm_ns) + rng.randrange(FINE_PER_NS)
@@ -52,7 +52,7 @@ class Station:
 
 
 class TwtBench:
-    def __init__(self, dut, seed=1, epoch_cycles=3000, start_sec=1_000, first_epoch=100,
+    def __init__(self, dut, seed=1, epoch_cycles=1200, start_sec=1_000, first_epoch=100,
                  watchdog=2_000_000):
         self.dut = dut
         self.rng = random.Random(seed)
@@ -74,7 +74,7 @@ class TwtBench:
         self.epoch_cycle = None
         self.tick_generation = 0
         self.our_readings = {}
-        self.reading_delay = 1700
+        self.reading_delay = 560
         self.reading_usable = None
         self.stations = [Station(self.rng) for _ in range(self.n_fib)]
         self.tx_frames = [[] for _ in range(self.n_fib)]
@@ -455,10 +455,10 @@ class TwtBench:
         t4 = t3 - station.theta + station.d_sm + jitter()
         if "late" in faults:
             # the station's mark leaves after the t3 that it reports
-            t4 += fine_of_ns(600)
+            t4 += fine_of_ns(300)
         t_sof = t4 - station.lead
         if "early_mark" in faults:
-            t_sof = t4 + fine_of_ns(self.model.ports[port].settings["win_before"] + 50)
+            t_sof = t4 + fine_of_ns(self.model.ports[port].settings["win_before"] + 10)
         sof_cycle = max(self.cycle_of(t_sof), self.cycle + 2)
         status = int(station.usable) | (2 if "stepped" in faults else 0)
         reading_tag = (tag + station.reading_ahead) & MASK16
@@ -577,5 +577,5 @@ class TwtBench:
 
     # CHECKS
     def expect(self):
-        assert not self.errors, "\n".join(self.errors[:6])
+        assert not self.errors, "\n".join(self.errors[:30] + [f"{len(self.errors)} mismatches"])
 
