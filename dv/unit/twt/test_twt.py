@@ -30,10 +30,6 @@ def model_counter(bench, port, name):
     return bench.model.ports[port].counters[name]
 
 
-def scenario(condition, text):
-    # A check on the stimulus, read from the model: it fails the test when
-    # the case did not reach what it was written for.
-    assert condition, f"scenario not reached: {text}"
 
 
 async def finish(bench):
@@ -45,7 +41,7 @@ async def finish(bench):
         bench.port_reg(port, twt.REG_A0_HI, label="A0_HI")
     await bench.drain()
     bench.expect()
-    scenario(bench.frames_checked or not any(p.counters["TX_FRAMES"] for p in bench.model.ports),
+    bench.scenario(bench.frames_checked or not any(p.counters["TX_FRAMES"] for p in bench.model.ports),
              "master frames compared")
 
 
@@ -101,7 +97,7 @@ async def registers(dut):
         bench.port_reg(port, twt.REG_IRQ_STATUS, 0x5)
     bench.check_counters()
     await bench.drain()
-    scenario(model_counter(bench, 0, "ACCEPTED") >= 2, "exchanges before the clears")
+    bench.scenario(model_counter(bench, 0, "ACCEPTED") >= 2, "exchanges before the clears")
     await bench.run(700)
     await bench.reset(access={"addr": twt.REG_CONTROL, "data": None, "label": "first access",
                               "check": True, "store": None})
@@ -125,8 +121,8 @@ async def exchanges(dut):
     for _ in range(8):
         await bench.epochs(1)
     for port in range(bench.n_fib):
-        scenario(bench.model.ports[port].link_up, f"link of port {port} up")
-        scenario(model_counter(bench, port, "ACCEPTED") >= 6, f"exchanges of port {port}")
+        bench.scenario(bench.model.ports[port].link_up, f"link of port {port} up")
+        bench.scenario(model_counter(bench, port, "ACCEPTED") >= 6, f"exchanges of port {port}")
     await finish(bench)
 
 
@@ -163,9 +159,9 @@ async def reply_table(dut):
     await bench.epochs(3)
     for name in ("RX_PHY", "RX_RESTART", "RX_LENGTH", "RX_TYPE", "RX_CRC", "QUEUE_FULL", "STALE",
                  "DUPLICATE", "NO_MARK", "MULTI_MARK", "STEPPED", "MARK_UNPAIR"):
-        scenario(model_counter(bench, 0, name) >= 1, f"{name} counted")
-    scenario(model_counter(bench, 0, "RX_LENGTH") == 2, "short and long frames")
-    scenario(model_counter(bench, 0, "STEPPED") >= 3, "station flag, slew at decision, slew at mark")
+        bench.scenario(model_counter(bench, 0, name) >= 1, f"{name} counted")
+    bench.scenario(model_counter(bench, 0, "RX_LENGTH") == 2, "short and long frames")
+    bench.scenario(model_counter(bench, 0, "STEPPED") >= 3, "station flag, slew at decision, slew at mark")
     await finish(bench)
 
 
@@ -195,8 +191,8 @@ async def f1_sum_then_updates(dut):
     count = 1 << k
     for port in range(bench.n_fib):
         samples = [value for index, value in bench.model.samples if index == port]
-        scenario(len(samples) >= count + 4, f"sum phase and updates on port {port}")
-        scenario(all(abs(value) < twt.SAMPLE_LIMIT for value in samples), "samples in range")
+        bench.scenario(len(samples) >= count + 4, f"sum phase and updates on port {port}")
+        bench.scenario(all(abs(value) < twt.SAMPLE_LIMIT for value in samples), "samples in range")
         checked = 0
         for formed, store in history[port]:
             if formed < count:
@@ -209,7 +205,7 @@ async def f1_sum_then_updates(dut):
             assert abs(a0 - expected) < updates + 1, \
                 f"port {port}: A0 {a0} after {formed} samples, float64 {expected:.3f}"
             checked += 1
-        scenario(checked >= 4, f"A0 compared after the sum phase and its updates on port {port}")
+        bench.scenario(checked >= 4, f"A0 compared after the sum phase and its updates on port {port}")
     await finish(bench)
 
 
@@ -229,7 +225,7 @@ async def f2_reading_ahead(dut):
         counts.append(model_counter(bench, 0, "SAMPLES"))
         bench.port_reg(0, twt.COUNTER_OFFSET["SAMPLES"], label="SAMPLES")
     steps = [b - a for a, b in zip(counts, counts[1:])]
-    scenario(steps == [1] * len(steps), f"one sample per epoch, model formed {steps}")
+    bench.scenario(steps == [1] * len(steps), f"one sample per epoch, model formed {steps}")
     await finish(bench)
 
 
@@ -262,13 +258,13 @@ async def f3_steps_and_restart(dut):
         station.faults[(bench.epoch + 1) & 0xFFFF] = ["station_step"]
     await bench.epochs(2)
     formed = model_counter(bench, 0, "SAMPLES") - before
-    scenario(formed <= 1, f"steps formed {formed} samples in four epochs")
+    bench.scenario(formed <= 1, f"steps formed {formed} samples in four epochs")
     # sixteen rejections in a row
     for station in bench.stations:
         station.reading_offset = fine_of_ns(200)
     for _ in range(18):
         await bench.epochs(1)
-    scenario(bench.model.ports[0].irq_status & twt.IRQ_CAL_RESTART, "calibration restarted")
+    bench.scenario(bench.model.ports[0].irq_status & twt.IRQ_CAL_RESTART, "calibration restarted")
     await bench.epochs(2)
     await finish(bench)
 
@@ -285,16 +281,16 @@ async def f4_late_reply(dut):
         station.faults[(first + 1) & 0xFFFF] = ["late"]
     await bench.epochs(1)
     await bench.epochs(1)
-    scenario(not bench.model.ports[0].link_up, "link still down after the late reply")
+    bench.scenario(not bench.model.ports[0].link_up, "link still down after the late reply")
     await bench.epochs(1)
-    scenario(not bench.model.ports[0].link_up, "link still down after the reply after it")
+    bench.scenario(not bench.model.ports[0].link_up, "link still down after the reply after it")
     await bench.epochs(2)
-    scenario(bench.model.ports[0].link_up, "link up on two clean exchanges")
+    bench.scenario(bench.model.ports[0].link_up, "link up on two clean exchanges")
     for station in bench.stations:
         station.faults[(bench.epoch + 1) & 0xFFFF] = ["late"]
     await bench.epochs(3)
-    scenario(model_counter(bench, 0, "OUTLIER") == 1, "one outlier")
-    scenario(bench.model.ports[0].link_up, "link stayed up")
+    bench.scenario(model_counter(bench, 0, "OUTLIER") == 1, "one outlier")
+    bench.scenario(bench.model.ports[0].link_up, "link stayed up")
     await finish(bench)
 
 
@@ -304,9 +300,9 @@ async def tag_wrap(dut):
     bench = await started(dut, seed=8, first_epoch=65531)
     enable(bench, control=ENABLE | CAL)
     await bench.epochs(9)
-    scenario(bench.epoch > 65536 + 2, "tags wrapped")
-    scenario(bench.model.ports[0].link_up, "link up across the wrap")
-    scenario(model_counter(bench, 0, "OUTLIER") == 0, "no outlier")
+    bench.scenario(bench.epoch > 65536 + 2, "tags wrapped")
+    bench.scenario(bench.model.ports[0].link_up, "link up across the wrap")
+    bench.scenario(model_counter(bench, 0, "OUTLIER") == 0, "no outlier")
     await finish(bench)
 
 
@@ -321,8 +317,8 @@ async def interval_change(dut):
     bench.epoch_cycles = 1200
     await bench.epochs(3)
     for port in range(bench.n_fib):
-        scenario(bench.model.ports[port].link_up, "link up")
-        scenario(model_counter(bench, port, "ACCEPTED") >= 8, "an exchange every epoch")
+        bench.scenario(bench.model.ports[port].link_up, "link up")
+        bench.scenario(model_counter(bench, port, "ACCEPTED") >= 8, "an exchange every epoch")
     await finish(bench)
 
 
@@ -336,11 +332,11 @@ async def disable_and_reset(dut):
     await bench.next_epoch()
     bench.at(bench.tick_cycle(150), lambda now: bench.port_reg(0, twt.REG_CONTROL, CAL | 1 << 8))
     await bench.epochs(1)
-    scenario(not bench.model.ports[0].link_up, "link down on disable")
+    bench.scenario(not bench.model.ports[0].link_up, "link down on disable")
     await bench.epochs(1)
     bench.port_reg(0, twt.REG_CONTROL, ENABLE | CAL | 1 << 8)
     await bench.epochs(3)
-    scenario(bench.model.ports[0].link_up, "link up again")
+    bench.scenario(bench.model.ports[0].link_up, "link up again")
     await bench.run_until(bench.next_tick + 300)
     await bench.reset(access={"addr": twt.REG_CONTROL, "data": None, "label": "first access",
                               "check": True, "store": None})
@@ -352,7 +348,7 @@ async def disable_and_reset(dut):
     bench.expect()
     enable(bench)
     await bench.epochs(4)
-    scenario(bench.model.ports[0].link_up, "link up after reset")
+    bench.scenario(bench.model.ports[0].link_up, "link up after reset")
     await finish(bench)
 
 
@@ -366,11 +362,11 @@ async def link_lost_and_regained(dut):
     for station in bench.stations:
         station.silent = True
     await bench.epochs(5)
-    scenario(not bench.model.ports[0].link_up, "link lost")
+    bench.scenario(not bench.model.ports[0].link_up, "link lost")
     for station in bench.stations:
         station.silent = False
     await bench.epochs(3)
-    scenario(bench.model.ports[0].link_up, "link regained")
+    bench.scenario(bench.model.ports[0].link_up, "link regained")
     await finish(bench)
 
 
@@ -392,9 +388,9 @@ async def same_cycle(dut):
             if len(bench.decision_cycles) > start:
                 break
             await bench.step()
-        scenario(len(bench.decision_cycles) > start, "a decision in the epoch")
+        bench.scenario(len(bench.decision_cycles) > start, "a decision in the epoch")
         cycle, decided = bench.decision_cycles[-1]
-        scenario(len(decided) == bench.n_fib, f"all ports decided in cycle {cycle}: {decided}")
+        bench.scenario(len(decided) == bench.n_fib, f"all ports decided in cycle {cycle}: {decided}")
         await bench.run_until(cycle + RESULT_CYCLES + DECISION_SLACK)
         for port in range(bench.n_fib):
             bench.port_reg(port, twt.REG_RESULT_TAG, label=f"result {port} within 200 cycles")
@@ -415,8 +411,8 @@ async def backpressure(dut):
     await bench.next_epoch()
     bench.at(bench.tick_cycle(60), lambda now: bench.tx_hold.__setitem__(0, bench.epoch_cycles))
     await bench.epochs(4)
-    scenario(model_counter(bench, 0, "TX_SKIP") == 1, "one exchange skipped")
-    scenario(model_counter(bench, 0, "STALE") == 1, "its reply stale")
+    bench.scenario(model_counter(bench, 0, "TX_SKIP") == 1, "one exchange skipped")
+    bench.scenario(model_counter(bench, 0, "STALE") == 1, "its reply stale")
     await finish(bench)
 
 

@@ -576,6 +576,13 @@ class TwtBench:
         self.drive("gnss_mode", mode)
 
     # CHECKS
+    def scenario(self, condition, text):
+        # A check on the stimulus, read from the model, after every
+        # comparison so far: it fails the test when the case did not reach
+        # what it was written for.
+        self.expect()
+        assert condition, f"scenario not reached: {text}"
+
     def expect(self):
         assert not self.errors, "\n".join(self.errors[:30] + [f"{len(self.errors)} mismatches"])
 
