@@ -295,12 +295,62 @@ async def f4_late_reply(dut):
 
 
 @cocotb.test()
+async def saturation(dut):
+    """Saturated differences, RTT, DIFF and A, and PROD not formed."""
+    bench = await started(dut, seed=14)
+    second = twt.FINE_PER_NS * 10**9
+    limits = [(40_000 * second, 0), (20_000 * second, 20_000 * second), (0, 0), (0, -3_000 * second)]
+    for port in range(bench.n_fib):
+        bench.stations[port].t2_bias, bench.stations[port].t3_bias = limits[port]
+    bench.port_reg(2, twt.REG_A0_LO, (twt.D_MAX - 5) & twt.MASK32)
+    bench.port_reg(2, twt.REG_A0_HI, (twt.D_MAX - 5) >> 32)
+    bench.port_reg(2 % bench.n_fib, twt.REG_R, (1 << 31) - 1)
+    bench.port_reg(0, twt.REG_RTT_GATE, twt.MASK32)
+    enable(bench, control=ENABLE | CAL)
+    await bench.epochs(4)
+    for port in range(bench.n_fib):
+        bench.scenario(bench.model.ports[port].result["flags"] & twt.FLAG_SAT, f"SAT on port {port}")
+    bench.scenario(model_counter(bench, 0, "SAMPLES") == 0, "no sample from a saturated result")
+    await finish(bench)
+
+
+@cocotb.test()
+async def calibration_controls(dut):
+    """K = 0, CAL cleared in a sum phase, a host A0 during updates and
+    samples out of range."""
+    bench = await started(dut, seed=15)
+    for station in bench.stations:
+        station.reading_noise = 800
+    controls = [ENABLE | CAL, ENABLE | CAL | 3 << 8, ENABLE | CAL | 1 << 8, ENABLE | CAL | 31 << 8]
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_IRQ_ENABLE, ALL_IRQ)
+        bench.port_reg(port, twt.REG_PHASE, 100)
+        bench.port_reg(port, twt.REG_CONTROL, controls[port])
+    await bench.epochs(4)
+    bench.port_reg(1, twt.REG_CONTROL, ENABLE | 3 << 8)
+    if bench.n_fib > 2:
+        bench.stations[3].reading_offset = 1 << 46
+    await bench.epochs(1)
+    bench.port_reg(1, twt.REG_CONTROL, ENABLE | CAL | 2 << 8)
+    await bench.epochs(4)
+    bench.port_reg(0, twt.REG_A0_LO, 12345)
+    bench.port_reg(0, twt.REG_A0_HI, 0)
+    await bench.epochs(3)
+    bench.scenario(bench.model.ports[1].calibrated, "port 1 calibrated after its second sum phase")
+    if bench.n_fib > 2:
+        bench.scenario(model_counter(bench, 3, "CAL_REJECT") >= 2, "samples out of range")
+    await finish(bench)
+
+
+@cocotb.test()
 async def tag_wrap(dut):
     """Tags run past 2^16 with the link up."""
-    bench = await started(dut, seed=8, first_epoch=65531)
+    bench = await started(dut, seed=8, first_epoch=65531, start_sec=(1 << 48) - 1,
+                          start_ns=999_993_000)
     enable(bench, control=ENABLE | CAL)
     await bench.epochs(9)
     bench.scenario(bench.epoch > 65536 + 2, "tags wrapped")
+    bench.scenario(bench.history[-1][0] >> 46 == 0, "seconds wrapped past 2^48")
     bench.scenario(bench.model.ports[0].link_up, "link up across the wrap")
     bench.scenario(model_counter(bench, 0, "OUTLIER") == 0, "no outlier")
     await finish(bench)

@@ -45,6 +45,8 @@ class Station:
         self.faults = {}                  # tag: list of faults
         self.gaps = False
         self.held = []
+        self.t2_bias = 0                  # added to the reported t2 and t3 alone
+        self.t3_bias = 0
 
     def reading(self, epoch_tag, our_reading):
         noise = self.rng.randint(-self.reading_noise, self.reading_noise) if self.reading_noise else 0
@@ -52,14 +54,14 @@ class Station:
 
 
 class TwtBench:
-    def __init__(self, dut, seed=1, epoch_cycles=1200, start_sec=1_000, first_epoch=100,
-                 watchdog=2_000_000):
+    def __init__(self, dut, seed=1, epoch_cycles=1200, start_sec=1_000, start_ns=123_456,
+                 first_epoch=100, watchdog=2_000_000):
         self.dut = dut
         self.rng = random.Random(seed)
         self.n_fib = len(dut.mark_valid)
         self.model = twt.TwtModel(self.n_fib)
         self.epoch_cycles = epoch_cycles
-        self.start_fine = start_sec * FINE_PER_SEC + fine_of_ns(123_456)
+        self.start_fine = start_sec * FINE_PER_SEC + fine_of_ns(start_ns)
         self.offset = 0
         self.generation = 0
         self.step_generation = 0
@@ -155,13 +157,13 @@ class TwtBench:
         return -(-(fine - self.start_fine - self.offset) * 3 // THIRDS_PER_CYCLE)
 
     def now(self):
-        word, step_generation = self.history[-1]
+        word, step_generation, _ = self.history[-1]
         bound = self.bound()
         return twt.Now(self.cycle, word, self.generation, self.slewing, self.step_generation,
                        bound, self.gnss_mode)
 
     def bound(self):
-        word, generation = self.history[0]
+        word, generation, _ = self.history[0]
         return generation << 32 | twt.sort_key(word)
 
     def drive(self, name, value):
@@ -230,7 +232,7 @@ class TwtBench:
         dut = self.dut
         fine = self.fine(self.cycle)
         word = fine_to_tod(fine)
-        self.history.append((word, self.step_generation))
+        self.history.append((word, self.step_generation, fine))
         while len(self.history) > BOUND_LAG + 1:
             self.history.popleft()
         dut.tod_time.value = word
@@ -472,7 +474,8 @@ class TwtBench:
         reply_tag = tag
         if "stale" in faults:
             reply_tag = (tag + 5) & MASK16
-        reply = bytearray(twt.reply_frame(status, reply_tag, fine_to_tod(t2), fine_to_tod(t3),
+        reply = bytearray(twt.reply_frame(status, reply_tag, fine_to_tod(t2 + station.t2_bias),
+                                          fine_to_tod(t3 + station.t3_bias),
                                           station.generation, reading_tag, flags,
                                           reading_generation, reading))
         if "type" in faults:
@@ -552,7 +555,7 @@ class TwtBench:
         self.drive("s_fib_port", port)
         self.drive("s_fib_time", word)
         self.drive("s_fib_generation", generation)
-        if tod_to_fine(self.history[0][0]) >= time:
+        if self.history[0][2] >= time:
             self.error(f"record of port {port} delivered after the bound passed it")
         self.model.receive_mark(port, word, generation)
 
