@@ -300,7 +300,7 @@ bit name       meaning
 === ========== ====================================================
 0   VALID      the link was up for this exchange
 1   SAT        a difference, RTT, A or PROD was saturated or not formed
-2   CAL        the port was calibrated when the result was formed
+2   CAL        the port was calibrated at the exchange's decision
 === ========== ====================================================
 
 The master frame of every exchange carries the last result published
@@ -364,9 +364,9 @@ The parts arrive as follows:
 So the station's reading of a reply always arrives before the exchange
 part of the same reply. Parts of one port that arrive in the same cycle are
 taken in the order exchange, station reading, our reading. A part replaces
-an earlier part of the same kind and tag. A slot forms at most one sample,
-and a part that finds its slot's sample formed, with the same tag, is
-ignored. The sample is formed exactly, so g_s - g_m and the factor 2 never
+an earlier part of the same kind and tag. A slot closes when its third part
+arrives, whether or not that forms a sample, and a later part with the same
+tag is then ignored, so a slot forms at most one sample. The sample is formed exactly, so g_s - g_m and the factor 2 never
 overflow, and the range check is made on the exact value.
 
 A sample is formed only while ENABLE and CAL are both set, and it is
@@ -390,7 +390,9 @@ following rules complete the two phases:
   written value.
 
 An exchange uses the A0_p in force at its decision, including every update
-that finished before it.
+that finished before it, and its CAL flag is CALIBRATED of the same cycle.
+A sample that a reply's station reading completes is formed after that
+reply's decision, so it reaches the next exchange at the earliest.
 
 Settings
 --------
@@ -428,14 +430,23 @@ pipelined with one 32-bit add or one 16 x 16 multiply per stage.
 
 The engine issues at most one job per cycle. Each port has a queue of two
 decided exchanges, which takes the R_p and A0_p of the decision cycle with
-them. The engine issues a waiting exchange whenever there is one, taking the
-ports in turn from the one after the port it served last. A calibration
-sample is issued only in a cycle with no exchange waiting, also in turn, and
-only when no earlier sample of the same port is still in the engine or in
-its update. An exchange is published 20 cycles after it is issued, and a
-sample reaches its port's calibration 8 cycles after it is issued. With
-every port deciding in one cycle, the last exchange is published 24 cycles
-after the decision.
+them. Here the cycle of a decision is the cycle in which it leaves the
+front end on ``m_decision_valid``. Only replies from a front end's reply queue of two become exchanges,
+and a reply takes at least 45 cycles to arrive, so the queue never
+overflows. The engine issues a waiting exchange whenever there is one,
+taking the ports in turn from the one after the port it
+served last, and it issues two exchanges of one port at least 4 cycles
+apart, so that the link rules of the first have been applied before the
+second reaches them. A calibration sample is issued only in a cycle in which
+no exchange can be issued, also in turn, and only when no earlier sample of
+the same port is still in the engine or in its update.
+
+An exchange is issued at the earliest in the cycle after its decision. The
+link rules see an exchange issued in cycle c in cycle c + 20, and the last
+result holds it from cycle c + 21. With every port deciding in the same
+cycle d, the last result of the last port served holds its exchange from
+cycle d + 21 + N_FIB. A sample issued in cycle c reaches its port's
+calibration in cycle c + 6, and its update takes at most 8 more cycles.
 
 The rounding and saturation of the arithmetic are those of "Numbers". Each
 sum is formed from operands that are already saturated: RTT = sat(fwd + rev),

@@ -363,7 +363,10 @@ class Port:
         return reply, outcome
 
     def checks(self, now, reply):
+        # R, A0 and CALIBRATED of the decision cycle, before a sample that
+        # this reply's station reading completes
         entry = reply["entry"]
+        in_force = (self.shadow["r"], self.shadow["a0"], self.calibrated)
         self.station_reading(reply)
         t_sof = tod_to_fine(reply["t_sof"])
         start = t_sof - reply["win_before"] * FINE_PER_NS
@@ -391,12 +394,12 @@ class Port:
                 or reply["status"] & 2):
             self.count("STEPPED")
             return "STEPPED"
-        self.exchange(now, reply, entry, inside[0][0])
+        self.exchange(reply, entry, inside[0][0], in_force)
         return "EXCHANGE"
 
-    def exchange(self, now, reply, entry, t4):
-        result = exchange(entry["t1"], reply["t2"], reply["t3"], t4, self.shadow["r"],
-                          self.shadow["a0"])
+    def exchange(self, reply, entry, t4, in_force):
+        r, a0, calibrated = in_force
+        result = exchange(entry["t1"], reply["t2"], reply["t3"], t4, r, a0)
         valid = self.link_up
         memory = self.memory
         if self.link_up:
@@ -411,7 +414,7 @@ class Port:
         self.count("ACCEPTED")
         self.ticks_since_accepted = 0
         flags = int(valid) * FLAG_VALID | int(result["sat"]) * FLAG_SAT
-        flags |= int(self.calibrated) * FLAG_CAL
+        flags |= int(calibrated) * FLAG_CAL
         self.result = {"tag": reply["tag"], "flags": flags, "theta": result["theta"],
                        "d_ms": result["d_ms"], "rtt": result["rtt"], "a": result["a"]}
         self.unit.published.append((self.index, dict(self.result)))
@@ -438,9 +441,9 @@ class Port:
         slot[kind] = value
         if slot["done"] or None in (slot["gm"], slot["gs"], slot["x"]):
             return
+        slot["done"] = True
         if not (self.cal and self.enabled):
             return
-        slot["done"] = True
         x, our_generation, station_generation = slot["x"]
         gm, gm_generation, gm_usable = slot["gm"]
         gs, gs_generation, gs_usable = slot["gs"]

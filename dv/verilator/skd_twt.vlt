@@ -26,7 +26,6 @@ public_flat_rw -module "skd_twt" -var "s_reading_value"
 public_flat_rw -module "skd_twt" -var "s_reading_generation"
 public_flat_rw -module "skd_twt" -var "s_reading_usable"
 public_flat_rw -module "skd_twt" -var "gnss_mode"
-public_flat_rd -module "skd_twt" -var "fiber_event"
 public_flat_rd -module "skd_twt" -var "m_fib_tx_valid"
 public_flat_rw -module "skd_twt" -var "m_fib_tx_ready"
 public_flat_rd -module "skd_twt" -var "m_fib_tx_data"
@@ -36,6 +35,7 @@ public_flat_rw -module "skd_twt" -var "s_fib_rx_data"
 public_flat_rw -module "skd_twt" -var "s_fib_rx_first"
 public_flat_rw -module "skd_twt" -var "s_fib_rx_last"
 public_flat_rw -module "skd_twt" -var "s_fib_rx_error"
+public_flat_rd -module "skd_twt" -var "fiber_event"
 public_flat_rw -module "skd_twt" -var "s_reg_req"
 public_flat_rw -module "skd_twt" -var "s_reg_write"
 public_flat_rw -module "skd_twt" -var "s_reg_addr"
