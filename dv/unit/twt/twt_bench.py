@@ -82,7 +82,7 @@ class TwtBench:
         self.tx_frames = [[] for _ in range(self.n_fib)]
         self.tx_ready_rate = [1.0] * self.n_fib
         self.tx_hold = [0] * self.n_fib
-        self.tx_bytes_seen = [0] * self.n_fib
+        self.offer_due = [None] * self.n_fib
         self.mark_times = {}
         self.mark_fields = {"mark_valid": 0, "mark_tag": 0, "mark_generation": 0,
                             "mark_slewing": 0, "mark_time": 0}
@@ -144,6 +144,7 @@ class TwtBench:
         await self.reset_cycles(count)
         self.reg_queue.clear()
         self.mark_times.clear()
+        self.offer_due = [None] * self.n_fib
         for frames in self.tx_frames:
             frames.clear()
         if access is not None:
@@ -239,6 +240,9 @@ class TwtBench:
         dut.delivery_bound.value = self.bound()
         if self.in_reset:
             self._quiet_inputs()
+            # every edge of this step sampled rst high
+            if int(dut.m_fib_tx_valid.value) or int(dut.fiber_event.value) or int(dut.s_reg_ack.value):
+                self.error("a byte, an event or an acknowledge while rst is high")
             return
         if int(dut.fiber_event.value):
             self.pulses += 1
@@ -336,7 +340,10 @@ class TwtBench:
                                    ("mark_slewing", 1, int(self.slewing)), ("mark_time", 94, word)):
             mask = ((1 << width) - 1) << (port * width)
             out[name] = (out[name] & ~mask) | (value << (port * width))
+        idle = not self.model.ports[port].frames and not self.tx_frames[port]
         self.model.mark(now, port, tag, self.generation, self.slewing, word)
+        if idle and self.model.ports[port].frames:
+            self.offer_due[port] = self.cycle + 1
         self.mark_times[(port, tag)] = time
         self.mark_cycles[(port, tag)] = self.cycle
 
@@ -407,6 +414,11 @@ class TwtBench:
     def _transmit(self):
         dut = self.dut
         valid = int(dut.m_fib_tx_valid.value)
+        for port in range(self.n_fib):
+            if self.offer_due[port] == self.cycle:
+                self.offer_due[port] = None
+                if not valid >> port & 1:
+                    self.error(f"port {port}: no first byte offered in the cycle after the mark")
         ready = 0
         for port in range(self.n_fib):
             if self.tx_hold[port] > 0:
