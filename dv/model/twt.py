@@ -644,9 +644,6 @@ class TwtModel:
     def link_phase(self):
         return [port.pending.get("phase", port.shadow["phase"]) for port in self.ports]
 
-    def fiber_event_expected(self):
-        return bool(self.irq_events)
-
     # HOST WINDOW
     def split(self, addr):
         return (addr >> 8) & 3, addr & 0xFF

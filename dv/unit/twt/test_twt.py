@@ -154,6 +154,10 @@ async def reply_table(dut):
     bench.at(bench.tick_cycle(20), lambda now: bench.set_slewing(True))
     bench.at(bench.tick_cycle(300), lambda now: bench.set_slewing(False))
     await bench.epochs(2)
+    # our step between a mark and its reply
+    await bench.next_epoch()
+    bench.at(bench.tick_cycle(150), lambda now: bench.step_time(fine_of_ns(300)))
+    await bench.epochs(2)
     # a receive mark with no reply, and a stale tag from 16 epochs back
     bench.at(bench.tick_cycle(950), lambda now: bench.send_record(0, bench.fine(bench.cycle)))
     await bench.epochs(3)
@@ -161,7 +165,8 @@ async def reply_table(dut):
                  "DUPLICATE", "NO_MARK", "MULTI_MARK", "STEPPED", "MARK_UNPAIR"):
         bench.scenario(model_counter(bench, 0, name) >= 1, f"{name} counted")
     bench.scenario(model_counter(bench, 0, "RX_LENGTH") == 2, "short and long frames")
-    bench.scenario(model_counter(bench, 0, "STEPPED") >= 3, "station flag, slew at decision, slew at mark")
+    bench.scenario(model_counter(bench, 0, "STEPPED") >= 4,
+                   "station flag, slew at decision, slew at mark, step in the exchange")
     await finish(bench)
 
 

@@ -86,7 +86,6 @@ class TwtBench:
         self.mark_times = {}
         self.mark_fields = {"mark_valid": 0, "mark_tag": 0, "mark_generation": 0,
                             "mark_slewing": 0, "mark_time": 0}
-        self.mark_cycles = {}
         self.rx_plan = [deque() for _ in range(self.n_fib)]
         self.records = []
         self.reg_queue = deque()
@@ -345,7 +344,6 @@ class TwtBench:
         if idle and self.model.ports[port].frames:
             self.offer_due[port] = self.cycle + 1
         self.mark_times[(port, tag)] = time
-        self.mark_cycles[(port, tag)] = self.cycle
 
     def _our_reading(self, now):
         tag = self.epoch & MASK16
@@ -528,9 +526,10 @@ class TwtBench:
                 cycle += 1 + (self.rng.randrange(3) if gaps and self.rng.random() < 0.2 else 0)
 
     def _record(self, port, time):
+        # The mark arrives in a given cycle. A step before its delivery moves
+        # its time with our time of day.
         cycle = self.cycle_of(time) + RECORD_LATENCY
-        generation = self.step_generation
-        self.records.append([max(cycle, self.cycle + 1), time, port, generation])
+        self.records.append([max(cycle, self.cycle + 1), time, port, self.offset])
         self.records.sort()
 
     def send_record(self, port, time):
@@ -561,7 +560,9 @@ class TwtBench:
         if not self.records or self.records[0][0] > self.cycle:
             self.drive("s_fib_valid", 0)
             return
-        _, time, port, generation = self.records.pop(0)
+        _, time, port, offset = self.records.pop(0)
+        time += self.offset - offset
+        generation = self.step_generation
         word = fine_to_tod(time)
         self.drive("s_fib_valid", 1)
         self.drive("s_fib_port", port)
