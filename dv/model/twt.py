@@ -70,12 +70,18 @@ def sort_key(word):
     return (((ns + 512 * ((sec * 101) % 128)) % (1 << 16)) << 16) | frac
 
 
-def bound_passed(bound, generation, key):
-    """The delivery bound {generation, key} has passed the time (generation, key)."""
+def bound_passed(bound, generation, time, reference):
+    """The delivery bound {generation, key} has passed the time word of the
+    given step generation. With equal generations the key alone is ambiguous
+    2^31 fine units apart, so the time of day of the bound's generation
+    (reference) decides first."""
     bound_generation, bound_key = bound >> 32, bound & MASK32
-    if bound_generation == generation:
-        return signed(bound_key - key, 32) > 0
-    return (bound_generation - generation) % 4 in (1, 2)
+    if bound_generation != generation:
+        return (bound_generation - generation) % 4 in (1, 2)
+    ahead = time_difference(reference, time)
+    if ahead <= 0:
+        return False
+    return ahead >= 1 << 31 or signed(bound_key - sort_key(time), 32) > 0
 
 
 def time_bytes(word):
@@ -349,12 +355,12 @@ class Port:
         self.marks.append([time, tod_to_fine(time), generation, False])
 
     # DECISION
-    def decision_due(self, now):
+    def decision_due(self, now, reference):
         if not self.replies:
             return False
         reply = self.replies[0]
-        end_key = (sort_key(reply["t_sof"]) + reply["win_after"] * FINE_PER_NS) & MASK32
-        return bound_passed(now.bound, reply["sof_generation"], end_key)
+        end = time_add(reply["t_sof"], reply["win_after"] * FINE_PER_NS)
+        return bound_passed(now.bound, reply["sof_generation"], end, reference)
 
     def decide(self, now):
         reply = self.replies.pop(0)
@@ -605,6 +611,8 @@ class TwtModel:
         self.decisions = []
         self.published = []
         self.samples = []
+        self.last = None
+        self.before_change = None
         self.ports = [Port(self, index) for index in range(self.n_fib)]
 
     # INPUTS, ONE CALL PER EVENT
@@ -629,10 +637,16 @@ class TwtModel:
             port.our_reading(tag, value, generation, usable)
 
     def decide(self, now):
-        """Every port whose oldest reply has reached its decision decides."""
+        """Every port whose oldest reply has reached its decision decides.
+        Called in every cycle, because it keeps the time of day of the last
+        cycle before each change of the step generation."""
+        if self.last is not None and self.last[1] != now.step_generation:
+            self.before_change = self.last[0]
+        self.last = (now.time, now.step_generation)
+        reference = now.time if now.bound >> 32 == now.step_generation else self.before_change
         decided = []
         for port in self.ports:
-            if port.enabled and port.decision_due(now):
+            if port.enabled and port.decision_due(now, reference):
                 reply, outcome = port.decide(now)
                 decided.append((port.index, outcome))
         return decided

@@ -68,10 +68,20 @@ check("a saturates", (edge["a"], edge["sat"]), (twt.D_MAX, True))
 # SORT KEY RUNS ON ACROSS A SECOND
 check("key across a second",
       (twt.sort_key(tod_pack(8, 0, 0)) - twt.sort_key(tod_pack(7, 999_999_999, 0))) % (1 << 32), NS)
-check("bound passed", twt.bound_passed((1 << 32) | 5, 1, 4), True)
-check("bound equal", twt.bound_passed((1 << 32) | 5, 1, 5), False)
-check("bound next generation", twt.bound_passed((2 << 32), 1, 9), True)
-check("bound older generation", twt.bound_passed((0 << 32) | 99, 1, 9), False)
+t_bound = tod_pack(3, 100, 7)
+key = twt.sort_key(t_bound)
+later = twt.time_add(t_bound, 5)
+check("bound passed", twt.bound_passed((1 << 32) | (key + 1), 1, t_bound, later), True)
+check("bound equal", twt.bound_passed((1 << 32) | key, 1, t_bound, later), False)
+check("bound next generation", twt.bound_passed((2 << 32), 1, t_bound, later), True)
+check("bound two ahead", twt.bound_passed((3 << 32), 1, t_bound, later), True)
+check("bound older generation", twt.bound_passed((0 << 32) | 99, 1, t_bound, later), False)
+# 33 us short of T the key difference wraps to positive, and the time of day decides
+early = twt.time_add(t_bound, -33_000 * NS)
+check("wrapped key", twt.bound_passed((1 << 32) | twt.sort_key(early), 1, t_bound,
+                                      twt.time_add(early, 64 * 136533)), False)
+check("far past", twt.bound_passed((1 << 32) | twt.sort_key(early), 1, early,
+                                   twt.time_add(early, 33_000 * NS)), True)
 
 
 # ONE PORT, THREE EXCHANGES
@@ -102,8 +112,11 @@ def one_exchange(tag, mark_ns, rtt_ns):
     reply = twt.reply_frame(1, tag, t2, t3, 5, tag, 1, 5, 0)
     for index, byte in enumerate(reply):
         model.rx_byte(now_at(0, sof), 0, byte, index == 0, index == len(reply) - 1, False)
-    check("not yet", model.decide(now_at(0, sof, bound_time=tod_pack(20, mark_ns + rtt_ns + 900, 0))), [])
-    return model.decide(now_at(0, sof, 3, bound_time=tod_pack(20, mark_ns + rtt_ns + 901, 0)))
+    # the time of day runs 200 ns ahead of the bound
+    check("not yet", model.decide(now_at(0, tod_pack(20, mark_ns + rtt_ns + 1100, 0), 3,
+                                         bound_time=tod_pack(20, mark_ns + rtt_ns + 900, 0))), [])
+    return model.decide(now_at(0, tod_pack(20, mark_ns + rtt_ns + 1101, 0), 3,
+                               bound_time=tod_pack(20, mark_ns + rtt_ns + 901, 0)))
 
 
 check("first", one_exchange(7, 1000, 600), [(0, "EXCHANGE")])
@@ -138,7 +151,8 @@ model.receive_mark(0, tod_pack(20, 13000, 0), 0)
 reply = twt.reply_frame(1, 10, tod_pack(20, 12300, 0), tod_pack(20, 12800, 0), 5, 10, 1, 5, 0)
 for index, byte in enumerate(reply):
     model.rx_byte(now_at(0, tod_pack(20, 12850, 0)), 0, byte, index == 0, index == len(reply) - 1, False)
-check("multi", model.decide(now_at(0, mark, 3, bound_time=tod_pack(20, 13351, 0))), [(0, "MULTI_MARK")])
+check("multi", model.decide(now_at(0, tod_pack(20, 13551, 0), 3, bound_time=tod_pack(20, 13351, 0))),
+      [(0, "MULTI_MARK")])
 check("both unpaired", port.counters["MARK_UNPAIR"], 2)
 
 # THE TIMEOUT CLEARS THE MEMORY OF THE LAST EXCHANGE

@@ -348,6 +348,22 @@ async def calibration_controls(dut):
 
 
 @cocotb.test()
+async def long_window(dut):
+    """WIN_AFTER above 32,768 ns, with the receive mark near the window end."""
+    bench = await started(dut, seed=16, epoch_cycles=17_000)
+    for station in bench.stations:
+        station.turn = fine_of_ns(33_000)
+        station.lead = fine_of_ns(32_900)
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_WIN_AFTER, 33_000)
+    enable(bench)
+    await bench.epochs(3)
+    for port in range(bench.n_fib):
+        bench.scenario(bench.model.ports[port].link_up, f"link of port {port} up")
+    await finish(bench)
+
+
+@cocotb.test()
 async def tag_wrap(dut):
     """Tags run past 2^16 with the link up."""
     bench = await started(dut, seed=8, first_epoch=65531, start_sec=(1 << 48) - 1,
@@ -484,12 +500,16 @@ async def random_traffic(dut, seed):
         bench.port_reg(port, twt.REG_WIN_BEFORE, 100)
         bench.port_reg(port, twt.REG_LINK_TIMEOUT, rng.randrange(1, 6))
     enable(bench, control=ENABLE | CAL | 1 << 8)
+    disabled = None
     for _ in range(15):
         for port, station in enumerate(bench.stations):
             if rng.random() < 0.3:
                 station.faults[(bench.epoch + 1) & 0xFFFF] = [rng.choice(faults)]
+        if disabled is not None:
+            bench.port_reg(disabled, twt.REG_CONTROL, ENABLE | CAL | rng.randrange(4) << 8)
+            disabled = None
         port = rng.randrange(bench.n_fib)
-        choice = rng.randrange(5)
+        choice = rng.randrange(9)
         if choice == 0:
             bench.port_reg(port, twt.REG_TX_DELAY, rng.randrange(-5000, 5000) & twt.MASK32)
         elif choice == 1:
@@ -498,6 +518,16 @@ async def random_traffic(dut, seed):
             bench.port_reg(port, twt.REG_GNSS_BIAS, rng.randrange(-50000, 50000) & twt.MASK32)
         elif choice == 3:
             bench.port_reg(port, twt.REG_RTT_GATE, rng.choice((65536, 1 << 20)))
+        elif choice == 4:
+            bench.port_reg(port, twt.REG_CAL_GATE, fine_of_ns(rng.choice((20, 100, 1000))))
+        elif choice == 5:
+            bench.at(bench.next_tick + 200, lambda now: bench.set_slewing(True))
+            bench.at(bench.next_tick + 1000, lambda now: bench.set_slewing(False))
+        elif choice == 6:
+            bench.set_gnss_mode(rng.randrange(3))
+        elif choice == 7:
+            bench.port_reg(port, twt.REG_CONTROL, CAL | 1 << 8)
+            disabled = port
         await bench.epochs(1)
     await finish(bench)
 
