@@ -7,8 +7,8 @@ from twt_bench import (DECISION_SLACK, RESULT_CYCLES, Station, TwtBench, fine_of
 
 ENABLE, CAL = 1, 2
 ALL_IRQ = 0xF
-FAULT_ROWS = ["phy", "restart", "short", "long", "type", "crc", "queue", "stale", "dup",
-              "no_mark", "multi_mark", "stepped", "early_mark"]
+FAULT_ROWS = ["phy", "restart", "phy_restart", "short", "long", "one_byte", "stray", "type", "crc",
+              "queue", "stale", "dup", "no_mark", "multi_mark", "stepped", "early_mark"]
 RANDOM_FAULTS = [row for row in FAULT_ROWS if row != "queue"] + [
     "hold", "late", "drop", "station_step", "no_reading"]
 
@@ -158,13 +158,18 @@ async def reply_table(dut):
     await bench.next_epoch()
     bench.at(bench.tick_cycle(150), lambda now: bench.step_time(fine_of_ns(300)))
     await bench.epochs(2)
-    # a receive mark with no reply, and a stale tag from 16 epochs back
-    bench.at(bench.tick_cycle(950), lambda now: bench.send_record(0, bench.fine(bench.cycle)))
-    await bench.epochs(3)
+    # a receive mark with no reply, then five that overflow the mark queue
+    bench.at(bench.tick_cycle(1000), lambda now: bench.send_record(0, bench.fine(bench.cycle)))
+    await bench.epochs(2)
+    for index in range(5):
+        bench.at(bench.cycle + 10 + 4 * index,
+                 lambda now: bench.send_record(0, bench.fine(bench.cycle)))
+    await bench.epochs(2)
     for name in ("RX_PHY", "RX_RESTART", "RX_LENGTH", "RX_TYPE", "RX_CRC", "QUEUE_FULL", "STALE",
                  "DUPLICATE", "NO_MARK", "MULTI_MARK", "STEPPED", "MARK_UNPAIR"):
         bench.scenario(model_counter(bench, 0, name) >= 1, f"{name} counted")
-    bench.scenario(model_counter(bench, 0, "RX_LENGTH") == 2, "short and long frames")
+    bench.scenario(model_counter(bench, 0, "RX_LENGTH") == 3, "short, long and one-byte frames")
+    bench.scenario(model_counter(bench, 0, "RX_PHY") == 2, "a PHY error, also in a cut frame")
     bench.scenario(model_counter(bench, 0, "STEPPED") >= 4,
                    "station flag, slew at decision, slew at mark, step in the exchange")
     await finish(bench)

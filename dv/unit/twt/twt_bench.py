@@ -172,6 +172,8 @@ class TwtBench:
             getattr(self.dut, name).value = value
 
     def at(self, cycle, action):
+        if cycle <= self.cycle:
+            raise AssertionError(f"stimulus for cycle {cycle} placed in cycle {self.cycle}")
         self.events.setdefault(cycle, []).append(action)
 
     # HOST
@@ -499,8 +501,14 @@ class TwtBench:
             reply = reply + b"\x00"
         errors = {10} if "phy" in faults else set()
         plan = []
+        if "stray" in faults:
+            plan.append((bytes(reply[:3]), set(), False, False))
+        if "one_byte" in faults:
+            plan.append((bytes(reply[:1]), set(), True))
         if "restart" in faults:
             plan.append((bytes(reply[:12]), set(), False))
+        if "phy_restart" in faults:
+            plan.append((bytes(reply[:12]), {3}, False))
         plan.append((bytes(reply), errors, True))
         if "dup" in faults:
             plan.append((bytes(reply), set(), True))
@@ -519,10 +527,11 @@ class TwtBench:
         queue = self.rx_plan[port]
         if queue:
             cycle = max(cycle, queue[-1][0] + 1)
-        for data, errors, complete in plan:
+        for data, errors, complete, *first in plan:
+            starts = first[0] if first else True
             for index, byte in enumerate(data):
-                queue.append((cycle, byte, index == 0, complete and index == len(data) - 1,
-                              index in errors))
+                queue.append((cycle, byte, starts and index == 0,
+                              complete and index == len(data) - 1, index in errors))
                 cycle += 1 + (self.rng.randrange(3) if gaps and self.rng.random() < 0.2 else 0)
 
     def _record(self, port, time):
