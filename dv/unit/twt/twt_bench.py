@@ -222,6 +222,8 @@ class TwtBench:
             if op["store"] is not None:
                 op["store"].append(got[0])
             self.reg_active = None
+            if op["data"] is not None and op["addr"] & 0xFF in (twt.REG_CONTROL, twt.REG_PHASE):
+                self._check_links()
             return
         if self.cycle - op["cycle"] >= ACK_LIMIT:
             self.error(f"reg {op['addr']:#05x}: no acknowledge within {ACK_LIMIT} cycles")
@@ -306,6 +308,18 @@ class TwtBench:
             self.at(self.cycle + MARK_AFTER_TICK, self._links)
             self.at(self.cycle + self.reading_delay, self._our_reading)
             self.at(self.next_tick - QUIET_CYCLES, self._epoch_checks)
+
+    def _check_links(self):
+        # PHASE and ENABLE reach link_phase and link_enable at once
+        enable = int(self.dut.link_enable.value)
+        phase = int(self.dut.link_phase.value)
+        for port, model_port in enumerate(self.model.ports):
+            if bool(enable >> port & 1) != model_port.enabled:
+                self.error(f"link_enable[{port}] {enable >> port & 1} after a write")
+            port_phase = (phase >> (30 * port)) & ((1 << 30) - 1)
+            if port_phase != self.model.link_phase()[port]:
+                self.error(f"link_phase[{port}] {port_phase} after a write, "
+                           f"expected {self.model.link_phase()[port]}")
 
     def _links(self, now):
         dut = self.dut
