@@ -489,6 +489,13 @@ async def backpressure(dut):
     await bench.epochs(4)
     bench.scenario(model_counter(bench, 0, "TX_SKIP") == 1, "one exchange skipped")
     bench.scenario(model_counter(bench, 0, "STALE") == 1, "its reply stale")
+    # held past two marks: the second frame is dropped before its first byte
+    sent = model_counter(bench, 0, "TX_FRAMES")
+    await bench.next_epoch()
+    bench.at(bench.tick_cycle(60), lambda now: bench.tx_hold.__setitem__(0, 2 * bench.epoch_cycles))
+    await bench.epochs(4)
+    bench.scenario(model_counter(bench, 0, "TX_SKIP") == 3, "two more exchanges skipped")
+    bench.scenario(model_counter(bench, 0, "TX_FRAMES") == sent + 3, "one frame of four dropped")
     await finish(bench)
 
 
