@@ -263,12 +263,19 @@ async def f3_steps_and_restart(dut):
     bench.at(bench.tick_cycle(20), lambda now: bench.step_time(fine_of_ns(300)))
     await bench.epochs(1)
     bench.reading_usable = None
-    # a station step between its reading and the exchange
+    # a station step between its reading and the exchange, then the station
+    # in acquisition
     for station in bench.stations:
         station.faults[(bench.epoch + 1) & 0xFFFF] = ["station_step"]
-    await bench.epochs(2)
+    await bench.epochs(1)
+    for station in bench.stations:
+        station.usable = False
+    await bench.epochs(1)
+    for station in bench.stations:
+        station.usable = True
+    await bench.epochs(1)
     formed = model_counter(bench, 0, "SAMPLES") - before
-    bench.scenario(formed <= 1, f"steps formed {formed} samples in four epochs")
+    bench.scenario(formed == 1, f"steps formed {formed} samples in five epochs, one clean")
     # sixteen rejections in a row
     for station in bench.stations:
         station.reading_offset = fine_of_ns(200)
