@@ -2,7 +2,12 @@ TOPLEVEL := skd_twt
 SOURCES  := rtl/common/skd_fifo.v rtl/common/skd_event_counter.v rtl/tsc/skd_tsc_key.v $(sort $(wildcard rtl/twt/*.v))
 CHECKERS := dv/checkers/skd_fifo_checker.sv dv/checkers/skd_common_bind.sv \
             dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv \
-            $(sort $(wildcard dv/checkers/skd_twt*_checker.sv dv/checkers/skd_twt*_bind.sv))
+            dv/checkers/skd_twt_port_checker.sv dv/checkers/skd_twt_port_bind.sv \
+            dv/checkers/skd_twt_engine_checker.sv dv/checkers/skd_twt_engine_bind.sv \
+            dv/checkers/skd_twt_link_checker.sv dv/checkers/skd_twt_link_bind.sv \
+            dv/checkers/skd_twt_cal_checker.sv dv/checkers/skd_twt_cal_bind.sv \
+            dv/checkers/skd_twt_regs_checker.sv dv/checkers/skd_twt_regs_bind.sv \
+            dv/checkers/skd_twt_checker.sv dv/checkers/skd_twt_bind.sv
 VARIANTS := four two
 TIMEOUT  := 1200
 
