@@ -309,9 +309,9 @@ class Port:
         self.rx["error"] |= bool(error)
         if last:
             frame, self.rx = self.rx, None
-            self.frame_end(frame)
+            self.frame_end(frame, now.cycle)
 
-    def frame_end(self, frame):
+    def frame_end(self, frame, cycle):
         data = frame["bytes"]
         if frame["error"]:
             self.count("RX_PHY")
@@ -344,6 +344,10 @@ class Port:
                 return
             entry["answered"] = True
             reply["entry"] = dict(entry)
+            # checked in the cycle after the last byte, at the head from the cycle after that
+            reply["checked"] = cycle + 1
+            reply["head"] = cycle + 2
+            reply["passed"] = None
             self.replies.append(reply)
 
     def receive_mark(self, time, generation):
@@ -356,14 +360,24 @@ class Port:
 
     # DECISION
     def decision_due(self, now, reference):
+        """The front end decides in the first cycle d in which the reply has
+        been at the head since d - 2 and a bound of cycle d - 3 or earlier,
+        from the cycle of its checks on, has passed T_sof + WIN_AFTER."""
+        for reply in self.replies:
+            if reply["passed"] is None and now.cycle >= reply["checked"]:
+                end = time_add(reply["t_sof"], reply["win_after"] * FINE_PER_NS)
+                if bound_passed(now.bound, reply["sof_generation"], end, reference):
+                    reply["passed"] = now.cycle
         if not self.replies:
             return False
         reply = self.replies[0]
-        end = time_add(reply["t_sof"], reply["win_after"] * FINE_PER_NS)
-        return bound_passed(now.bound, reply["sof_generation"], end, reference)
+        return (reply["passed"] is not None and now.cycle >= reply["passed"] + 3
+                and now.cycle >= reply["head"] + 2)
 
     def decide(self, now):
         reply = self.replies.pop(0)
+        if self.replies:
+            self.replies[0]["head"] = max(self.replies[0]["head"], now.cycle + 1)
         outcome = self.checks(now, reply)
         self.unit.decisions.append((self.index, reply["tag"], outcome))
         return reply, outcome

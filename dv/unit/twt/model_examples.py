@@ -115,8 +115,11 @@ def one_exchange(tag, mark_ns, rtt_ns):
     # the time of day runs 200 ns ahead of the bound
     check("not yet", model.decide(now_at(0, tod_pack(20, mark_ns + rtt_ns + 1100, 0), 3,
                                          bound_time=tod_pack(20, mark_ns + rtt_ns + 900, 0))), [])
-    return model.decide(now_at(0, tod_pack(20, mark_ns + rtt_ns + 1101, 0), 3,
-                               bound_time=tod_pack(20, mark_ns + rtt_ns + 901, 0)))
+    passed = now_at(10, tod_pack(20, mark_ns + rtt_ns + 1101, 0), 3,
+                    bound_time=tod_pack(20, mark_ns + rtt_ns + 901, 0))
+    check("three cycles after the bound", model.decide(passed), [])
+    passed.cycle = 13
+    return model.decide(passed)
 
 
 check("first", one_exchange(7, 1000, 600), [(0, "EXCHANGE")])
@@ -151,7 +154,8 @@ model.receive_mark(0, tod_pack(20, 13000, 0), 0)
 reply = twt.reply_frame(1, 10, tod_pack(20, 12300, 0), tod_pack(20, 12800, 0), 5, 10, 1, 5, 0)
 for index, byte in enumerate(reply):
     model.rx_byte(now_at(0, tod_pack(20, 12850, 0)), 0, byte, index == 0, index == len(reply) - 1, False)
-check("multi", model.decide(now_at(0, tod_pack(20, 13551, 0), 3, bound_time=tod_pack(20, 13351, 0))),
+model.decide(now_at(20, tod_pack(20, 13551, 0), 3, bound_time=tod_pack(20, 13351, 0)))
+check("multi", model.decide(now_at(23, tod_pack(20, 13551, 0), 3, bound_time=tod_pack(20, 13351, 0))),
       [(0, "MULTI_MARK")])
 check("both unpaired", port.counters["MARK_UNPAIR"], 2)
 

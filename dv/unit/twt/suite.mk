@@ -25,4 +25,5 @@ TEST_MODULE := test_twt_two
 endif
 
 # Each case draws from its own seeded generator, so the long ones run apart.
-SPLIT_four := reply_table f3_steps_and_restart long_window random_seed_1 random_seed_2 random_seed_3
+SPLIT_four := reply_table f3_steps_and_restart long_window c4_wide_windows random_seed_1 random_seed_2 \
+              random_seed_3

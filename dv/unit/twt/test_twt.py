@@ -564,3 +564,147 @@ async def random_seed_2(dut):
 @cocotb.test()
 async def random_seed_3(dut):
     await random_traffic(dut, 3)
+
+
+# PAIRING MODEL COUNTEREXAMPLES
+@cocotb.test()
+async def c1_two_late_replies(dut):
+    """Counterexample C1 of the pairing model: replies n and n + 1 start one
+    interval late, in the windows of the on-time marks n + 1 and n + 2."""
+    bench = await started(dut, seed=21)
+    enable(bench)
+    await bench.next_epoch()
+    tag = bench.epoch + 1
+    for station in bench.stations:
+        station.faults[tag & 0xFFFF] = ["late_interval"]
+        station.faults[(tag + 1) & 0xFFFF] = ["late_interval"]
+    await bench.epochs(5)
+    port = bench.model.ports[0]
+    bench.scenario(port.link_up, "link up on the two late replies")
+    bench.scenario(model_counter(bench, 0, "NO_MARK") >= 1, "the on-time reply n + 2 found no mark")
+    await finish(bench)
+
+
+@cocotb.test()
+async def c2_up_on_a_wrong_rtt(dut):
+    """Counterexample C2: the link comes up on two exchanges whose marks are
+    1 us late, the on-time ones are outliers until the timeout, and the link
+    comes up again two exchanges later."""
+    bench = await started(dut, seed=22, epoch_cycles=1600)
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_LINK_TIMEOUT, 2)
+    enable(bench)
+    await bench.next_epoch()
+    tag = bench.epoch
+    for station in bench.stations:
+        station.late_ns = 1000
+        station.faults[tag & 0xFFFF] = ["late"]
+        station.faults[(tag + 1) & 0xFFFF] = ["late"]
+    await bench.epochs(8)
+    port = bench.model.ports[0]
+    bench.scenario(model_counter(bench, 0, "OUTLIER") >= 1, "on-time exchanges were outliers")
+    bench.scenario(port.irq_status & twt.IRQ_LINK_DOWN, "the link went down")
+    bench.scenario(port.link_up, "and came up again")
+    await finish(bench)
+
+
+@cocotb.test()
+async def c3_tag_jump_while_down(dut):
+    """Counterexample C3: while the link is down, an exchange with tag x + 1
+    follows exchange x after LINK_TIMEOUT + 1 ticks without a mark. The
+    specification keeps the exchange before until the link goes down, so
+    the link comes up."""
+    bench = await started(dut, seed=23)
+    enable(bench)
+    await bench.next_epoch()
+    first = bench.epoch
+    await bench.epochs(1)
+    bench.marks_enabled = False
+    await bench.epochs(5)
+    bench.epoch = first
+    bench.marks_enabled = True
+    await bench.epochs(2)
+    bench.scenario(bench.model.ports[0].link_up, "link up on tag x + 1")
+    await finish(bench)
+
+
+@cocotb.test()
+async def c4_wide_windows(dut):
+    """Counterexample C4: WIN_BEFORE and WIN_AFTER at 4.8 us each with a
+    10 us interval, just inside the limit, with every reply 4.75 us after
+    its receive mark."""
+    bench = await started(dut, seed=24, epoch_cycles=4800)
+    for station in bench.stations:
+        station.lead = -fine_of_ns(4750)
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_WIN_BEFORE, 4800)
+        bench.port_reg(port, twt.REG_WIN_AFTER, 4800)
+    enable(bench)
+    await bench.epochs(5)
+    for port in range(bench.n_fib):
+        bench.scenario(bench.model.ports[port].link_up, f"link of port {port} up")
+        bench.scenario(model_counter(bench, port, "NO_MARK") == 0, "no exchange lost")
+    await finish(bench)
+
+
+@cocotb.test()
+async def c5_old_generation_mark(dut):
+    """Counterexample C5: a step at a tick while a receive mark of the old
+    step generation is still in the path. The mark is dropped unpaired and
+    the exchange after the step is decided in the new generation."""
+    bench = await started(dut, seed=25)
+    enable(bench)
+    await bench.epochs(3)
+    await bench.next_epoch()
+    held = {}
+
+    def capture(now):
+        held["time"] = bench.fine(bench.cycle)
+        held["generation"] = bench.step_generation
+
+    def deliver(now):
+        for port in range(bench.n_fib):
+            bench.send_record(port, held["time"], held["generation"], bench.cycle + 1 + port)
+
+    bench.at(bench.tick_cycle(10), capture)
+    bench.at(bench.tick_cycle(20), lambda now: bench.step_time(fine_of_ns(300)))
+    bench.at(bench.tick_cycle(22), deliver)
+    before = model_counter(bench, 0, "ACCEPTED")
+    await bench.epochs(2)
+    bench.scenario(model_counter(bench, 0, "MARK_UNPAIR") >= 1, "the old mark dropped unpaired")
+    bench.scenario(model_counter(bench, 0, "ACCEPTED") == before + 2, "exchanges after the step")
+    await finish(bench)
+
+
+@cocotb.test()
+async def p1_tick_at_a_decision(dut):
+    """Counterexample P1: a receive mark that waited at one tick, and the
+    next tick in the cycle before, of and after its pairing decision."""
+    bench = await started(dut, seed=26)
+    bench.epoch_checks = False
+    for station in bench.stations:
+        station.turn = fine_of_ns(2000)
+        station.lead = -fine_of_ns(730)
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_WIN_BEFORE, 800)
+        bench.port_reg(port, twt.REG_WIN_AFTER, 100)
+    enable(bench)
+    await bench.epochs(2)
+    for offset in (2, 3, 4, 2, 3, 4):
+        for _ in range(3 * bench.epoch_cycles):
+            replies = bench.model.ports[0].replies
+            if replies and replies[0]["passed"] is not None:
+                break
+            await bench.step()
+        replies = bench.model.ports[0].replies
+        bench.scenario(replies and replies[0]["passed"] is not None, "a reply waits for its decision")
+        # no mark at the moved tick, so that one exchange is in flight at a time
+        bench.next_tick = replies[0]["passed"] + offset
+        bench.marks_enabled = False
+        await bench.run_until(bench.next_tick + 10)
+        bench.marks_enabled = True
+    bench.marks_enabled = False
+    await bench.epochs(3)
+    bench.scenario(model_counter(bench, 0, "NO_MARK") >= 1, "a tick before the decision dropped a mark")
+    bench.scenario(model_counter(bench, 0, "ACCEPTED") >= 4, "ticks at and after the decision paired")
+    await finish(bench)

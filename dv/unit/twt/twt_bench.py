@@ -45,6 +45,7 @@ class Station:
         self.faults = {}                  # tag: list of faults
         self.gaps = False
         self.held = []
+        self.late_ns = 300
         self.t2_bias = 0                  # added to the reported t2 and t3 alone
         self.t3_bias = 0
 
@@ -86,7 +87,10 @@ class TwtBench:
         self.mark_times = {}
         self.mark_fields = {"mark_valid": 0, "mark_tag": 0, "mark_generation": 0,
                             "mark_slewing": 0, "mark_time": 0}
-        self.rx_plan = [deque() for _ in range(self.n_fib)]
+        self.rx_frames = [[] for _ in range(self.n_fib)]    # [start, order, bytes, gaps]
+        self.rx_active = [None] * self.n_fib                 # [next cycle, bytes, gaps]
+        self.rx_order = 0
+        self.epoch_checks = True
         self.records = []
         self.reg_queue = deque()
         self.reg_active = None
@@ -264,10 +268,14 @@ class TwtBench:
         else:
             self.drive("mark_valid", 0)
         self._receive(now)
-        self._records()
         decided = self.model.decide(now)
         if decided:
             self.decision_cycles.append((self.cycle, decided))
+        # A tick acts after the decisions of its cycle, and a mark delivered
+        # in its cycle was not yet waiting at it.
+        if self.cycle == self.epoch_cycle:
+            self.model.tick()
+        self._records()
         if self.reg_active is None and self.reg_queue and not self._near_tick():
             self._reg_issue()
 
@@ -300,7 +308,6 @@ class TwtBench:
         self.drive("s_reading_valid", 0)
         self.drive("epoch_tick", int(self.cycle == self.next_tick))
         if self.cycle == self.next_tick:
-            self.model.tick()
             self.epoch_cycle = self.cycle
             self.epoch += 1
             self.tick_generation = self.generation
@@ -380,6 +387,8 @@ class TwtBench:
         return self.our_readings[tag]
 
     def _epoch_checks(self, now):
+        if not self.epoch_checks:
+            return
         for port in range(self.n_fib):
             self.check_result(port)
             self.port_reg(port, twt.REG_STATUS, label="STATUS")
@@ -483,11 +492,13 @@ class TwtBench:
         t4 = t3 - station.theta + station.d_sm + jitter()
         if "late" in faults:
             # the station's mark leaves after the t3 that it reports
-            t4 += fine_of_ns(300)
+            t4 += fine_of_ns(station.late_ns)
         t_sof = t4 - station.lead
         if "early_mark" in faults:
             t_sof = t4 + fine_of_ns(self.model.ports[port].settings["win_before"] + 10)
         sof_cycle = max(self.cycle_of(t_sof), self.cycle + 2)
+        if "late_interval" in faults:
+            sof_cycle += self.epoch_cycles
         status = int(station.usable) | (2 if "stepped" in faults else 0)
         reading_tag = (tag + station.reading_ahead) & MASK16
         reading_generation = station.generation
@@ -538,34 +549,45 @@ class TwtBench:
             self._record(port, t4 + fine_of_ns(30))
 
     def _send(self, port, cycle, plan, gaps):
-        queue = self.rx_plan[port]
-        if queue:
-            cycle = max(cycle, queue[-1][0] + 1)
+        # Frames go out in the order of their start, each one whole, so a
+        # frame due during another one follows it.
         for data, errors, complete, *first in plan:
             starts = first[0] if first else True
-            for index, byte in enumerate(data):
-                queue.append((cycle, byte, starts and index == 0,
-                              complete and index == len(data) - 1, index in errors))
-                cycle += 1 + (self.rng.randrange(3) if gaps and self.rng.random() < 0.2 else 0)
+            data = deque((byte, starts and index == 0, complete and index == len(data) - 1,
+                          index in errors) for index, byte in enumerate(data))
+            self.rx_order += 1
+            self.rx_frames[port].append([cycle, self.rx_order, data, gaps])
 
-    def _record(self, port, time):
+    def _record(self, port, time, generation=None, cycle=None):
         # The mark arrives in a given cycle. A step before its delivery moves
         # its time with our time of day.
-        cycle = self.cycle_of(time) + RECORD_LATENCY
-        self.records.append([max(cycle, self.cycle + 1), time, port, self.offset])
-        self.records.sort()
+        if cycle is None:
+            cycle = max(self.cycle_of(time) + RECORD_LATENCY, self.cycle + 1)
+        self.records.append([cycle, time, port, self.offset, generation])
+        self.records.sort(key=lambda record: record[:3])
 
-    def send_record(self, port, time):
-        self._record(port, time)
+    def send_record(self, port, time, generation=None, cycle=None):
+        self._record(port, time, generation, cycle)
 
     # RECEIVE
     def _receive(self, now):
         valid = first = last = error = data = 0
         for port in range(self.n_fib):
-            queue = self.rx_plan[port]
-            if not queue or queue[0][0] > self.cycle:
+            active = self.rx_active[port]
+            if active is None:
+                due = [frame for frame in self.rx_frames[port] if frame[0] <= self.cycle]
+                if not due:
+                    continue
+                frame = min(due, key=lambda frame: frame[:2])
+                self.rx_frames[port].remove(frame)
+                active = self.rx_active[port] = [self.cycle, frame[2], frame[3]]
+            if active[0] > self.cycle:
                 continue
-            _, byte, is_first, is_last, is_error = queue.popleft()
+            byte, is_first, is_last, is_error = active[1].popleft()
+            gap = self.rng.randrange(3) if active[2] and self.rng.random() < 0.2 else 0
+            active[0] = self.cycle + 1 + gap
+            if not active[1]:
+                self.rx_active[port] = None
             valid |= 1 << port
             first |= int(is_first) << port
             last |= int(is_last) << port
@@ -583,9 +605,10 @@ class TwtBench:
         if not self.records or self.records[0][0] > self.cycle:
             self.drive("s_fib_valid", 0)
             return
-        _, time, port, offset = self.records.pop(0)
+        _, time, port, offset, generation = self.records.pop(0)
         time += self.offset - offset
-        generation = self.step_generation
+        if generation is None:
+            generation = self.step_generation
         word = fine_to_tod(time)
         self.drive("s_fib_valid", 1)
         self.drive("s_fib_port", port)
