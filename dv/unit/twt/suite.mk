@@ -26,4 +26,5 @@ endif
 
 # Each case draws from its own seeded generator, so the long ones run apart.
 SPLIT_four := reply_table f3_steps_and_restart long_window c4_wide_windows random_seed_1 random_seed_2 \
-              random_seed_3
+              random_seed_3 p1_tick_at_a_decision disable_and_reset link_lost_and_regained \
+              interval_change
