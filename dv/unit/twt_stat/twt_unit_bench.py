@@ -1,0 +1,307 @@
+import heapq
+import itertools
+import math
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import Event, First, ReadOnly, Timer
+from cocotb.utils import get_sim_time
+
+from cycles import Cycles
+from fiber_bench import FiberLink, RxDriver, TxSink, signed64
+from station import FINE_PER_PS
+from testbench import start_clock, start_watchdog
+from timebase import P_PS, fine_to_tod, tod_of_cycle, tod_to_fine
+from tod import P_U, U_PER_FINE, TimeOfDay
+from twt import TwtModel, Now, sort_key
+
+EPOCH_CYCLES = 480
+BOUND_LAG = 24                  # skd_twt_tb parameters
+DELIVERY_LAG = 8                # receive mark to its record, cycles
+READING_LAG = 30                # tick to our reading, cycles
+REGISTER_ACK = 4
+
+
+def time_word(fine):
+    return fine_to_tod(fine)
+
+
+class UnitBench:
+    """skd_twt_tb with the stations of every port. The test is the time of
+    day's mark issuer, the timestamp path that delivers each station mark as
+    a record, and the phase meter that gives our GNSS reading. Every input
+    also goes to the reference model in cycle order."""
+
+    def __init__(self, dut, stations, seed=1, watchdog=20_000_000, tx_ready=1.0,
+                 our_stamp_noise_ps=0.0, our_gnss_noise_ps=0.0, rx_gap=0.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.noise = np.random.default_rng(seed + 1000)
+        self.n_fib = len(dut.mark_valid)
+        self.stations = stations
+        self.cycles = Cycles(dut)
+        self.tod = TimeOfDay()
+        self.model = TwtModel(self.n_fib)
+        self.our_stamp_noise = our_stamp_noise_ps
+        self.our_gnss_noise = our_gnss_noise_ps
+        self.our_usable = True
+        self.gnss_mode = 0
+        self.failures = []
+        self.events = []
+        self.order = itertools.count()
+        self.kick = Event()
+        self.record_cycles = set()
+        self.marks = [[] for _ in range(self.n_fib)]        # (tag, cycle, M)
+        self.frames_checked = 0
+        start_clock(dut.clk)
+        start_watchdog(dut.clk, watchdog)
+        for name in ("rst",):
+            getattr(dut, name).value = 1
+        for name in ("mark_valid", "mark_tag", "mark_generation", "mark_slewing", "mark_time",
+                     "tod_generation", "tod_slewing", "s_fib_valid", "s_fib_port", "s_fib_time",
+                     "s_fib_generation", "s_reading_valid", "s_reading_tag", "s_reading_value",
+                     "s_reading_generation", "s_reading_usable", "gnss_mode", "s_reg_req",
+                     "s_reg_write", "s_reg_addr", "s_reg_wdata"):
+            getattr(dut, name).value = 0
+        self.rx = RxDriver(dut, self.cycles, self.n_fib, rx_gap, random.Random(seed + 1),
+                           on_byte=self._rx_byte)
+        self.link = FiberLink(stations, self.rx, self.edge_ps, self.cycle_at, self._deliver_mark)
+        self.tx = TxSink(dut, self.cycles, self.n_fib, self._tx_frame, tx_ready,
+                         random.Random(seed + 2))
+        self.register_lock = None
+
+    # TIME
+    @staticmethod
+    def edge_ps(cycle):
+        return cycle * P_PS
+
+    @staticmethod
+    def cycle_at(time_ps):
+        return max(0, math.ceil(time_ps / P_PS - 1e-9))
+
+    def now(self, cycle):
+        bound_fine = tod_of_cycle(cycle - BOUND_LAG) if cycle >= BOUND_LAG else 0
+        return Now(cycle, time_word(tod_of_cycle(cycle)), 0, 0, 0, sort_key(time_word(bound_fine)),
+                   self.gnss_mode)
+
+    def tick_cycle(self, epoch):
+        return epoch * EPOCH_CYCLES
+
+    # MODEL IN CYCLE ORDER
+    @staticmethod
+    def _due_cycle(reply, win_after):
+        # First cycle whose bound is past T_sof + WIN_AFTER.
+        end_fine = tod_to_fine(reply["t_sof"]) + win_after * 65536
+        low = max(0, int(end_fine * 3 // 409600) - 2)
+        while tod_of_cycle(low) <= end_fine:
+            low += 1
+        return low + BOUND_LAG
+
+    def catch_up(self, cycle):
+        # Decisions due at or before this cycle, in order.
+        while True:
+            due = []
+            for port in self.model.ports:
+                if port.enabled and port.replies:
+                    due.append(self._due_cycle(port.replies[0], port.settings["win_after"]))
+            if not due or min(due) > cycle:
+                return
+            self.model.decide(self.now(min(due)))
+
+    # EVENTS
+    def at(self, cycle, action):
+        heapq.heappush(self.events, (cycle, next(self.order), action))
+        self.kick.set()
+
+    async def _run_events(self):
+        while True:
+            self.kick.clear()
+            if not self.events:
+                await self.kick.wait()
+                continue
+            cycle = self.events[0][0]
+            delta = self.cycles.fall_time(cycle) - int(get_sim_time("ps"))
+            if delta > 0:
+                await First(Timer(delta, unit="ps"), self.kick.wait())
+                if int(get_sim_time("ps")) != self.cycles.fall_time(cycle):
+                    continue
+            elif delta < 0:
+                _, _, action = heapq.heappop(self.events)
+                self.failures.append(f"event {action} at cycle {cycle} came late")
+                continue
+            while self.events and self.events[0][0] == cycle:
+                _, _, action = heapq.heappop(self.events)
+                action(cycle)
+
+    # MARKS AND TICKS
+    def schedule_epoch(self, epoch):
+        tick = self.tick_cycle(epoch)
+        self.at(tick - 1, lambda cycle: self._before_tick(epoch))
+        self.at(tick, lambda cycle: self._tick(epoch))
+
+    def _before_tick(self, epoch):
+        dut = self.dut
+        enable = int(dut.link_enable.value)
+        phases = int(dut.link_phase.value)
+        model_enable = self.model.link_enable()
+        model_phase = self.model.link_phase()
+        tick = self.tick_cycle(epoch)
+        for port in range(self.n_fib):
+            phase = (phases >> (30 * port)) & ((1 << 30) - 1)
+            if bool((enable >> port) & 1) != model_enable[port]:
+                self.failures.append(f"port {port}: link_enable {(enable >> port) & 1} before "
+                                     f"tick {epoch}, model {model_enable[port]}")
+            if not (enable >> port) & 1:
+                continue
+            target = tod_of_cycle(tick) + phase * 65536
+            cycle, code = self.tod.pulse(target, tick)
+            realized = (self.tod.t_u(cycle) + code * (P_U >> 8)) // U_PER_FINE
+            self.at(cycle, lambda c, p=port, e=epoch, k=code, m=realized: self._mark(p, e, k, m))
+
+    def _tick(self, epoch):
+        self.catch_up(self.cycles.now())
+        self.model.tick()
+        self.model.gnss_mode_now = self.gnss_mode
+        grid_ps = self.edge_ps(self.tick_cycle(epoch))
+        for station in self.stations:
+            station.gnss_pulse(epoch & 0xFFFF, grid_ps)
+        self.at(self.tick_cycle(epoch) + READING_LAG, lambda cycle: self._reading(epoch))
+
+    def _mark(self, port, epoch, code, realized):
+        cycle = self.cycles.now()
+        dut = self.dut
+        self.catch_up(cycle)
+        tag = epoch & 0xFFFF
+        word = time_word(realized)
+        self.model.mark(self.now(cycle), port, tag, 0, 0, word)
+        self.marks[port].append((tag, cycle, realized))
+        dut.mark_valid.value = 1 << port
+        dut.mark_tag.value = tag << (16 * port)
+        dut.mark_time.value = word << (94 * port)
+        dut.mark_generation.value = 0
+        dut.mark_slewing.value = 0
+        self.at(cycle + 1, lambda c: self._clear("mark_valid"))
+        leave_ps = self.edge_ps(cycle) + code * P_PS / 256
+        self.link.mark_left(port, cycle, code, leave_ps)
+
+    def _clear(self, name):
+        getattr(self.dut, name).value = 0
+
+    # RECEIVE MARKS
+    def _deliver_mark(self, port, true_ps):
+        noise = self.our_stamp_noise * self.noise.standard_normal() if self.our_stamp_noise else 0.0
+        fine = int(math.floor((true_ps + noise) * FINE_PER_PS))
+        cycle = self.cycle_at(true_ps) + DELIVERY_LAG
+        while cycle in self.record_cycles:
+            cycle += 1
+        self.record_cycles.add(cycle)
+        self.at(cycle, lambda c, p=port, f=fine: self._record(p, f))
+
+    def _record(self, port, fine):
+        cycle = self.cycles.now()
+        self.record_cycles.discard(cycle)
+        self.catch_up(cycle)
+        word = time_word(fine)
+        self.model.receive_mark(port, word, 0)
+        dut = self.dut
+        dut.s_fib_valid.value = 1
+        dut.s_fib_port.value = port
+        dut.s_fib_time.value = word
+        dut.s_fib_generation.value = 0
+        self.at(cycle + 1, lambda c: self._clear("s_fib_valid"))
+
+    # OUR READING
+    def _reading(self, epoch):
+        cycle = self.cycles.now()
+        self.catch_up(cycle)
+        noise = self.our_gnss_noise * self.noise.standard_normal() if self.our_gnss_noise else 0.0
+        value = int(math.floor(noise * FINE_PER_PS))
+        tag = epoch & 0xFFFF
+        self.model.reading(tag, value, 0, int(self.our_usable))
+        dut = self.dut
+        dut.s_reading_valid.value = 1
+        dut.s_reading_tag.value = tag
+        dut.s_reading_value.value = value & ((1 << 64) - 1)
+        dut.s_reading_generation.value = 0
+        dut.s_reading_usable.value = int(self.our_usable)
+        self.at(cycle + 1, lambda c: self._clear("s_reading_valid"))
+
+    # BYTE STREAMS
+    def _rx_byte(self, port, cycle, data, first, last, error):
+        self.catch_up(cycle)
+        self.model.rx_byte(self.now(cycle), port, data, first, last, error)
+
+    def _tx_frame(self, port, frame, cycle):
+        self.catch_up(cycle)
+        expected = self.model.frame_sent(port) if self.model.ports[port].frames else None
+        if expected != frame:
+            self.failures.append(f"port {port}: master frame {frame.hex()} at cycle {cycle}, "
+                                 f"model {expected.hex() if expected else None}")
+        self.frames_checked += 1
+        self.link.master_frame(port, frame, cycle)
+
+    # HOST REGISTERS
+    async def register(self, address, data=None):
+        dut = self.dut
+        await self.cycles.next_fall()
+        cycle = self.cycles.now()
+        self.catch_up(cycle)
+        write = data is not None
+        if write:
+            expected = (0, self.model.host_write(address, data))
+        else:
+            expected = self.model.host_read(address)
+        dut.s_reg_req.value = 1
+        dut.s_reg_write.value = int(write)
+        dut.s_reg_addr.value = address
+        dut.s_reg_wdata.value = data or 0
+        await self.cycles.next_fall()
+        dut.s_reg_req.value = 0
+        for _ in range(REGISTER_ACK + 1):
+            await ReadOnly()
+            if int(dut.s_reg_ack.value):
+                got = (int(dut.s_reg_rdata.value), int(dut.s_reg_err.value))
+                if write:
+                    got = (0, got[1])
+                await self.cycles.next_fall()
+                return got, expected
+            await self.cycles.next_fall()
+        raise AssertionError(f"no acknowledge for register {address:#05x} within "
+                             f"{REGISTER_ACK} cycles")
+
+    async def write(self, address, data, check=True):
+        got, expected = await self.register(address, data)
+        if check and got != expected:
+            self.failures.append(f"write {address:#05x}: err {got[1]}, model {expected[1]}")
+
+    async def read(self, address, check=True):
+        got, expected = await self.register(address)
+        if check and got != expected:
+            self.failures.append(f"read {address:#05x}: {got}, model {expected}")
+        return got[0]
+
+    async def read64(self, address, check=True):
+        low = await self.read(address, check)
+        high = await self.read(address + 4, check)
+        return signed64(high << 32 | low)
+
+    # RUN
+    async def start(self):
+        await self.cycles.reset()
+        self.model.reset()
+        self.rx.start()
+        self.tx.start()
+        cocotb.start_soon(self._run_events())
+
+    async def run_epochs(self, first, count, each=None, each_at=EPOCH_CYCLES - 160):
+        """Schedules ticks first to first + count - 1 and waits for them. each
+        is awaited once in every epoch, each_at cycles after its tick, or
+        when the one before it has finished."""
+        for epoch in range(first, first + count):
+            self.schedule_epoch(epoch)
+        for epoch in range(first, first + count):
+            await self.cycles.fall(max(self.cycles.now() + 1, self.tick_cycle(epoch) + each_at))
+            if each is not None:
+                await each(epoch)
+        await self.cycles.fall(max(self.cycles.now() + 1, self.tick_cycle(first + count) - 2))
