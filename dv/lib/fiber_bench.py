@@ -309,6 +309,7 @@ class FiberLink:
     `cycle_at(true_ps)` the first cycle whose edge is at or after a time."""
 
     def __init__(self, stations, rx, edge_ps, cycle_at, deliver_mark, tx_path_ps=None):
+        # deliver_mark(port, true_ps, exchange)
         self.stations = stations
         self.rx = rx
         self.edge_ps = edge_ps
@@ -316,7 +317,7 @@ class FiberLink:
         self.deliver_mark = deliver_mark
         self.tx_path = tx_path_ps or [0.0] * len(stations)
         self.marks = [[] for _ in stations]             # (cycle, code, leave ps)
-        self.masters = [[] for _ in stations]           # (cycle, fields or None)
+        self.masters = [[] for _ in stations]           # (cycle, fields or None, last mark)
         self.exchanges = [[] for _ in stations]
         self.enabled = True
 
@@ -329,7 +330,8 @@ class FiberLink:
         station.receive_mark(at_fiber + station.fiber.forward_ps(at_fiber))
 
     def master_frame(self, port, frame, last_cycle):
-        self.masters[port].append((last_cycle, parse_master(frame)))
+        mark = self.marks[port][-1] if self.marks[port] else None
+        self.masters[port].append((last_cycle, parse_master(frame), mark))
         if not self.enabled:
             return
         station = self.stations[port]
@@ -339,7 +341,7 @@ class FiberLink:
             return
         self.exchanges[port].append(exchange)
         if not exchange.lose_mark:
-            self.deliver_mark(port, exchange.mark_back_ps)
+            self.deliver_mark(port, exchange.mark_back_ps, exchange)
         for first_ps, data, errors, complete in exchange.frames:
             self.rx.schedule(port, self.cycle_at(first_ps), data, errors, complete)
 
@@ -449,10 +451,10 @@ class FiberBoard:
         self.marks = LinkMarkMonitor(bench.dut, bench.cycles, clock, n_fib, self.link.mark_left)
         self.returns = [[] for _ in range(n_fib)]
 
-    def _deliver(self, port, true_ps):
+    def _deliver(self, port, true_ps, exchange):
         strobe = self.driver.pin_event(self.bench.fiber_channel(port), true_ps + self.rx_path[port],
-                                       "fiber", port)
-        self.returns[port].append(strobe)
+                                       "fiber", exchange.tag)
+        self.returns[port].append((exchange, strobe))
 
     def start(self):
         self.tx.start()

@@ -100,7 +100,7 @@ def check_frames(bench):
     # The theta and delay of every master frame within one fine unit of the
     # model's; the bench compares the frame bytes exactly as well.
     for port in range(bench.n_fib):
-        for cycle, fields in bench.link.masters[port]:
+        for cycle, fields, _ in bench.link.masters[port]:
             if fields is None:
                 bench.failures.append(f"port {port}: master frame at cycle {cycle} not readable")
 

@@ -189,7 +189,7 @@ class UnitBench:
         getattr(self.dut, name).value = 0
 
     # RECEIVE MARKS
-    def _deliver_mark(self, port, true_ps):
+    def _deliver_mark(self, port, true_ps, exchange):
         noise = self.our_stamp_noise * self.noise.standard_normal() if self.our_stamp_noise else 0.0
         fine = int(math.floor((true_ps + noise) * FINE_PER_PS))
         cycle = self.cycle_at(true_ps) + DELIVERY_LAG
