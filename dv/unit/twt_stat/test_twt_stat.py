@@ -195,8 +195,7 @@ async def test_asymmetry_calibration(dut):
     epochs = (1 << 12) + 16
     await bench.run_epochs(1, epochs,
                            each=lambda epoch: results.read(epoch, with_a0=epoch % 16 == 0))
-    for port in ports:
-        await results.read(epochs, with_a0=True)
+    await results.read(epochs, with_a0=True)
     await counters_against_model(bench, ports)
     failures = list(bench.failures) + bench.tx.errors
     for port in ports:

@@ -46,7 +46,9 @@ class UnitBench:
         self.our_stamp_noise = our_stamp_noise_ps
         self.our_gnss_noise = our_gnss_noise_ps
         self.our_usable = True
-        self.gnss_mode = 0
+        self._gnss_mode = 0
+        self.driven = {}                # pulse input -> last cycle it was driven high
+        self.mark_drive = (None, 0, 0, 0)
         self.failures = []
         self.events = []
         self.order = itertools.count()
@@ -70,6 +72,15 @@ class UnitBench:
         self.tx = TxSink(dut, self.cycles, self.n_fib, self._tx_frame, tx_ready,
                          random.Random(seed + 2))
         self.register_lock = None
+
+    @property
+    def gnss_mode(self):
+        return self._gnss_mode
+
+    @gnss_mode.setter
+    def gnss_mode(self, mode):
+        self._gnss_mode = mode
+        self.dut.gnss_mode.value = mode
 
     # TIME
     @staticmethod
@@ -104,7 +115,9 @@ class UnitBench:
             due = []
             for port in self.model.ports:
                 if port.enabled and port.replies:
-                    due.append(self._due_cycle(port.replies[0], port.settings["win_after"]))
+                    reply = port.replies[0]
+                    due.append(self._due_cycle(reply, reply.get("win_after",
+                                                                port.settings["win_after"])))
             if not due or min(due) > cycle:
                 return
             self.model.decide(self.now(min(due)))
@@ -162,7 +175,6 @@ class UnitBench:
     def _tick(self, epoch):
         self.catch_up(self.cycles.now())
         self.model.tick()
-        self.model.gnss_mode_now = self.gnss_mode
         grid_ps = self.edge_ps(self.tick_cycle(epoch))
         for station in self.stations:
             station.gnss_pulse(epoch & 0xFFFF, grid_ps)
@@ -176,17 +188,32 @@ class UnitBench:
         word = time_word(realized)
         self.model.mark(self.now(cycle), port, tag, 0, 0, word)
         self.marks[port].append((tag, cycle, realized))
-        dut.mark_valid.value = 1 << port
-        dut.mark_tag.value = tag << (16 * port)
-        dut.mark_time.value = word << (94 * port)
+
+        # Marks of several ports can share a cycle.
+        at, valid, tags, times = self.mark_drive
+        if at != cycle:
+            valid = tags = times = 0
+        valid |= 1 << port
+        tags |= tag << (16 * port)
+        times |= word << (94 * port)
+        self.mark_drive = (cycle, valid, tags, times)
+        dut.mark_valid.value = valid
+        dut.mark_tag.value = tags
+        dut.mark_time.value = times
         dut.mark_generation.value = 0
         dut.mark_slewing.value = 0
-        self.at(cycle + 1, lambda c: self._clear("mark_valid"))
+        self._pulse("mark_valid", cycle)
         leave_ps = self.edge_ps(cycle) + code * P_PS / 256
         self.link.mark_left(port, cycle, code, leave_ps)
 
-    def _clear(self, name):
-        getattr(self.dut, name).value = 0
+    def _pulse(self, name, cycle):
+        # High for this cycle only, unless driven again in the next one.
+        self.driven[name] = cycle
+        self.at(cycle + 1, lambda c: self._clear(name, c))
+
+    def _clear(self, name, cycle):
+        if self.driven.get(name) != cycle:
+            getattr(self.dut, name).value = 0
 
     # RECEIVE MARKS
     def _deliver_mark(self, port, true_ps, exchange):
@@ -209,7 +236,7 @@ class UnitBench:
         dut.s_fib_port.value = port
         dut.s_fib_time.value = word
         dut.s_fib_generation.value = 0
-        self.at(cycle + 1, lambda c: self._clear("s_fib_valid"))
+        self._pulse("s_fib_valid", cycle)
 
     # OUR READING
     def _reading(self, epoch):
@@ -225,7 +252,7 @@ class UnitBench:
         dut.s_reading_value.value = value & ((1 << 64) - 1)
         dut.s_reading_generation.value = 0
         dut.s_reading_usable.value = int(self.our_usable)
-        self.at(cycle + 1, lambda c: self._clear("s_reading_valid"))
+        self._pulse("s_reading_valid", cycle)
 
     # BYTE STREAMS
     def _rx_byte(self, port, cycle, data, first, last, error):
