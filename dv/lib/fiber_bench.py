@@ -161,10 +161,7 @@ class TxSink:
         dut = self.dut
         while self.running:
             if not int(self.valid.value) and not any(self.partial):
-                ready = 0
-                for port in range(self.n_fib):
-                    ready |= int(self.rng.random() < self._probability(port)) << port
-                self.ready_port.value = ready
+                # Ready is drawn anew in every cycle in which a byte waits.
                 await self.valid.value_change
                 continue
             cycle = await self.cycles.next_fall()

@@ -1,7 +1,7 @@
 # Statistical targets of the fiber unit with short epochs: the unit under an
 # ideal time of day, stations on every port and the model in cycle order.
 TOPLEVEL := skd_twt_tb
-SOURCES  := $(sort $(wildcard rtl/twt/*.v)) rtl/common/skd_fifo.v dv/unit/twt_stat/skd_twt_tb.v
+SOURCES  := $(sort $(wildcard rtl/twt/*.v)) rtl/tsc/skd_tsc_key.v rtl/common/skd_fifo.v dv/unit/twt_stat/skd_twt_tb.v
 CHECKERS := $(sort $(filter-out %_bind.sv,$(wildcard dv/checkers/skd_twt*.sv))) \
             $(sort $(wildcard dv/checkers/skd_twt*_bind.sv)) \
             dv/checkers/skd_fifo_checker.sv dv/checkers/skd_common_bind.sv
