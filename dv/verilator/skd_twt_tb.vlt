@@ -41,3 +41,15 @@ public_flat_rw -module "skd_twt_tb" -var "s_reg_wdata"
 public_flat_rd -module "skd_twt_tb" -var "s_reg_ack"
 public_flat_rd -module "skd_twt_tb" -var "s_reg_rdata"
 public_flat_rd -module "skd_twt_tb" -var "s_reg_err"
+public_flat_rw -module "skd_twt_tb" -var "tb_fast"
+public_flat_rw -module "skd_twt_tb" -var "tb_rx_load"
+public_flat_rw -module "skd_twt_tb" -var "tb_rx_frame"
+public_flat_rd -module "skd_twt_tb" -var "tb_tx_done"
+public_flat_rd -module "skd_twt_tb" -var "tb_tx_frame"
+public_flat_rd -module "skd_twt_tb" -var "tb_tx_length"
+public_flat_rw -module "skd_twt_tb" -var "tb_read_start"
+public_flat_rw -module "skd_twt_tb" -var "tb_read_addr"
+public_flat_rw -module "skd_twt_tb" -var "tb_read_count"
+public_flat_rd -module "skd_twt_tb" -var "tb_read_done"
+public_flat_rd -module "skd_twt_tb" -var "tb_read_data"
+public_flat_rd -module "skd_twt_tb" -var "tb_read_err"

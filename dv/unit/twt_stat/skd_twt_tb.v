@@ -4,7 +4,8 @@
 module skd_twt_tb #(
     parameter N_FIB        = 4,
     parameter EPOCH_CYCLES = 480,
-    parameter BOUND_LAG    = 24
+    parameter BOUND_LAG    = 24,
+    parameter N_READ       = 48
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -51,8 +52,23 @@ module skd_twt_tb #(
     input  wire [               31:0]     s_reg_wdata,
     output wire                           s_reg_ack,
     output wire [               31:0]     s_reg_rdata,
-    output wire                           s_reg_err
+    output wire                           s_reg_err,
+    // testbench helpers: frame buffers and a register read sequencer
+    input  wire                           tb_fast,
+    input  wire [              N_FIB-1:0] tb_rx_load,
+    input  wire [8*`SKD_TWT_REPLY_LEN-1:0] tb_rx_frame,
+    output reg  [              N_FIB-1:0] tb_tx_done,
+    output wire [8*`SKD_TWT_MASTER_LEN*N_FIB-1:0] tb_tx_frame,
+    output wire [            6*N_FIB-1:0] tb_tx_length,
+    input  wire                           tb_read_start,
+    input  wire [          10*N_READ-1:0] tb_read_addr,
+    input  wire [                    5:0] tb_read_count,
+    output reg                            tb_read_done,
+    output reg  [          32*N_READ-1:0] tb_read_data,
+    output reg  [             N_READ-1:0] tb_read_err
 );
+
+
 
   localparam [63:0] FINE_PER_CYCLE = 64'd136533;
   localparam [63:0] NS_PER_SEC = 64'd1000000000;
@@ -120,6 +136,120 @@ module skd_twt_tb #(
 
   wire [`SKD_BOUND_W-1:0] delivery_bound = {2'd0, sort_key(bound_fine)};
 
+  // REPLY BUFFERS
+  // A loaded frame goes out one byte per cycle from the next cycle on.
+  localparam REPLY_LEN = `SKD_TWT_REPLY_LEN;
+  localparam MASTER_LEN = `SKD_TWT_MASTER_LEN;
+
+  reg  [8*REPLY_LEN-1:0] rx_frame_reg [0:N_FIB-1];
+  reg  [            5:0] rx_index_reg [0:N_FIB-1];
+  reg  [      N_FIB-1:0] rx_active_reg;
+  wire [      N_FIB-1:0] buffer_valid;
+  wire [    8*N_FIB-1:0] buffer_data;
+  wire [      N_FIB-1:0] buffer_first;
+  wire [      N_FIB-1:0] buffer_last;
+
+  // MASTER FRAME CAPTURE
+  reg  [8*MASTER_LEN-1:0] tx_shift_reg [0:N_FIB-1];
+  reg  [8*MASTER_LEN-1:0] tx_frame_reg [0:N_FIB-1];
+  reg  [             5:0] tx_count_reg [0:N_FIB-1];
+  reg  [             5:0] tx_length_reg[0:N_FIB-1];
+  wire [       N_FIB-1:0] tx_ready = tb_fast ? {N_FIB{1'b1}} : m_fib_tx_ready;
+
+  genvar port;
+  generate
+    for (port = 0; port < N_FIB; port = port + 1) begin : g_port
+      assign buffer_valid[port]         = rx_active_reg[port];
+      assign buffer_data[8*port+:8]     = rx_frame_reg[port][8*rx_index_reg[port]+:8];
+      assign buffer_first[port]         = rx_active_reg[port] && rx_index_reg[port] == 6'd0;
+      assign buffer_last[port]          = rx_active_reg[port] && rx_index_reg[port] == REPLY_LEN - 1;
+      assign tb_tx_frame[8*MASTER_LEN*port+:8*MASTER_LEN] = tx_frame_reg[port];
+      assign tb_tx_length[6*port+:6]    = tx_length_reg[port];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          rx_active_reg[port] <= 1'b0;
+          rx_index_reg[port]  <= 6'd0;
+          tx_count_reg[port]  <= 6'd0;
+          tx_length_reg[port] <= 6'd0;
+          tb_tx_done[port]    <= 1'b0;
+        end else begin
+          if (tb_rx_load[port]) begin
+            rx_frame_reg[port]  <= tb_rx_frame;
+            rx_index_reg[port]  <= 6'd0;
+            rx_active_reg[port] <= 1'b1;
+          end else if (rx_active_reg[port]) begin
+            rx_index_reg[port]  <= rx_index_reg[port] + 6'd1;
+            rx_active_reg[port] <= rx_index_reg[port] != REPLY_LEN - 1;
+          end
+          if (m_fib_tx_valid[port] && tx_ready[port]) begin
+            tx_shift_reg[port] <= {m_fib_tx_data[8*port+:8], tx_shift_reg[port][8*MASTER_LEN-1:8]};
+            if (m_fib_tx_last[port]) begin
+              tx_frame_reg[port]  <= {m_fib_tx_data[8*port+:8], tx_shift_reg[port][8*MASTER_LEN-1:8]};
+              tx_length_reg[port] <= tx_count_reg[port] + 6'd1;
+              tx_count_reg[port]  <= 6'd0;
+              tb_tx_done[port]    <= ~tb_tx_done[port];
+            end else begin
+              tx_count_reg[port] <= tx_count_reg[port] + 6'd1;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  wire [      N_FIB-1:0] rx_valid = tb_fast ? buffer_valid : s_fib_rx_valid;
+  wire [    8*N_FIB-1:0] rx_data  = tb_fast ? buffer_data  : s_fib_rx_data;
+  wire [      N_FIB-1:0] rx_first = tb_fast ? buffer_first : s_fib_rx_first;
+  wire [      N_FIB-1:0] rx_last  = tb_fast ? buffer_last  : s_fib_rx_last;
+  wire [      N_FIB-1:0] rx_error = tb_fast ? {N_FIB{1'b0}} : s_fib_rx_error;
+
+  // REGISTER READ SEQUENCER
+  // Reads tb_read_count addresses, one request at a time, and toggles
+  // tb_read_done when the last has been acknowledged.
+  localparam SEQ_IDLE = 2'd0;
+  localparam SEQ_REQ  = 2'd1;
+  localparam SEQ_WAIT = 2'd2;
+
+  reg [1:0] seq_state_reg;
+  reg [5:0] seq_index_reg;
+
+  wire        seq_req   = seq_state_reg == SEQ_REQ;
+  wire        reg_req   = s_reg_req | seq_req;
+  wire        reg_write = seq_req ? 1'b0 : s_reg_write;
+  wire [ 9:0] reg_addr  = seq_req ? tb_read_addr[10*seq_index_reg+:10] : s_reg_addr;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seq_state_reg <= SEQ_IDLE;
+      seq_index_reg <= 6'd0;
+      tb_read_done  <= 1'b0;
+    end else begin
+      case (seq_state_reg)
+        SEQ_IDLE: begin
+          if (tb_read_start) begin
+            seq_index_reg <= 6'd0;
+            seq_state_reg <= SEQ_REQ;
+          end
+        end
+        SEQ_REQ: seq_state_reg <= SEQ_WAIT;
+        default: begin
+          if (s_reg_ack) begin
+            tb_read_data[32*seq_index_reg+:32] <= s_reg_rdata;
+            tb_read_err[seq_index_reg]         <= s_reg_err;
+            if (seq_index_reg + 6'd1 == tb_read_count) begin
+              seq_state_reg <= SEQ_IDLE;
+              tb_read_done  <= ~tb_read_done;
+            end else begin
+              seq_index_reg <= seq_index_reg + 6'd1;
+              seq_state_reg <= SEQ_REQ;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
   // UNIT
   skd_twt #(
       .N_FIB(N_FIB)
@@ -151,17 +281,17 @@ module skd_twt_tb #(
       .gnss_mode           (gnss_mode),
       .fiber_event         (fiber_event),
       .m_fib_tx_valid      (m_fib_tx_valid),
-      .m_fib_tx_ready      (m_fib_tx_ready),
+      .m_fib_tx_ready      (tx_ready),
       .m_fib_tx_data       (m_fib_tx_data),
       .m_fib_tx_last       (m_fib_tx_last),
-      .s_fib_rx_valid      (s_fib_rx_valid),
-      .s_fib_rx_data       (s_fib_rx_data),
-      .s_fib_rx_first      (s_fib_rx_first),
-      .s_fib_rx_last       (s_fib_rx_last),
-      .s_fib_rx_error      (s_fib_rx_error),
-      .s_reg_req           (s_reg_req),
-      .s_reg_write         (s_reg_write),
-      .s_reg_addr          (s_reg_addr),
+      .s_fib_rx_valid      (rx_valid),
+      .s_fib_rx_data       (rx_data),
+      .s_fib_rx_first      (rx_first),
+      .s_fib_rx_last       (rx_last),
+      .s_fib_rx_error      (rx_error),
+      .s_reg_req           (reg_req),
+      .s_reg_write         (reg_write),
+      .s_reg_addr          (reg_addr),
       .s_reg_wdata         (s_reg_wdata),
       .s_reg_ack           (s_reg_ack),
       .s_reg_rdata         (s_reg_rdata),

@@ -1,14 +1,26 @@
 # Statistical targets of the fiber unit with short epochs: the unit under an
 # ideal time of day, stations on every port and the model in cycle order.
 TOPLEVEL := skd_twt_tb
-SOURCES  := $(sort $(wildcard rtl/twt/*.v)) rtl/tsc/skd_tsc_key.v rtl/common/skd_fifo.v dv/unit/twt_stat/skd_twt_tb.v
+SOURCES  := $(sort $(wildcard rtl/twt/*.v)) rtl/tsc/skd_tsc_key.v rtl/common/skd_fifo.v \
+            dv/unit/twt_stat/skd_twt_tb.v
 CHECKERS := $(sort $(filter-out %_bind.sv,$(wildcard dv/checkers/skd_twt*.sv))) \
             $(sort $(wildcard dv/checkers/skd_twt*_bind.sv)) \
             dv/checkers/skd_fifo_checker.sv dv/checkers/skd_common_bind.sv
 PARAMS   := N_FIB=4
+VARIANTS := checked stat
 SPLIT    := each
 TIMEOUT  := 900
 RANDOM_START = $(sort $(basename $(notdir $(wildcard rtl/twt/*.v)))) skd_fifo
+
+# The calibration cases run 2^12 and 2^14 epochs. The port checker keeps a
+# table of 65,536 t1 values per port, which takes the model to about 2,000
+# cycles a second, so these two cases run without it. Every exchange is
+# still compared with the model, and the checked variant runs the port
+# checker on the other cases.
+ifeq ($(VARIANT),stat)
+TEST_MODULE := test_twt_stat_long
+CHECKERS    := $(filter-out dv/checkers/skd_twt_port_%,$(CHECKERS))
+endif
 
 # Shared event counters and their checker
 SOURCES  += rtl/common/skd_event_counter.v

@@ -19,6 +19,9 @@ from twt import TwtModel, Now, sort_key
 EPOCH_CYCLES = 480
 BOUND_LAG = 24                  # skd_twt_tb parameters
 DELIVERY_LAG = 8                # receive mark to its record, cycles
+N_READ = 48                     # skd_twt_tb read sequencer
+MASTER_LENGTH = 40
+REPLY_LENGTH = 45
 READING_LAG = 30                # tick to our reading, cycles
 REGISTER_ACK = 4
 
@@ -34,7 +37,10 @@ class UnitBench:
     also goes to the reference model in cycle order."""
 
     def __init__(self, dut, stations, seed=1, watchdog=20_000_000, tx_ready=1.0,
-                 our_stamp_noise_ps=0.0, our_gnss_noise_ps=0.0, rx_gap=0.0):
+                 our_stamp_noise_ps=0.0, our_gnss_noise_ps=0.0, rx_gap=0.0, fast=False):
+        # With fast set, the testbench top takes every master frame whole and
+        # plays each reply from a buffer, with ready always high and no gaps,
+        # so that Python wakes once a frame and not once a byte.
         self.dut = dut
         self.rng = random.Random(seed)
         self.noise = np.random.default_rng(seed + 1000)
@@ -64,10 +70,17 @@ class UnitBench:
                      "tod_generation", "tod_slewing", "s_fib_valid", "s_fib_port", "s_fib_time",
                      "s_fib_generation", "s_reading_valid", "s_reading_tag", "s_reading_value",
                      "s_reading_generation", "s_reading_usable", "gnss_mode", "s_reg_req",
-                     "s_reg_write", "s_reg_addr", "s_reg_wdata"):
+                     "s_reg_write", "s_reg_addr", "s_reg_wdata", "tb_rx_load", "tb_rx_frame",
+                     "tb_read_start", "tb_read_addr", "tb_read_count"):
             getattr(dut, name).value = 0
-        self.rx = RxDriver(dut, self.cycles, self.n_fib, rx_gap, random.Random(seed + 1),
-                           on_byte=self._rx_byte)
+        self.fast = fast
+        dut.tb_fast.value = int(fast)
+        self.load_cycles = set()
+        if fast:
+            self.rx = self
+        else:
+            self.rx = RxDriver(dut, self.cycles, self.n_fib, rx_gap, random.Random(seed + 1),
+                               on_byte=self._rx_byte)
         self.link = FiberLink(stations, self.rx, self.edge_ps, self.cycle_at, self._deliver_mark)
         self.tx = TxSink(dut, self.cycles, self.n_fib, self._tx_frame, tx_ready,
                          random.Random(seed + 2))
@@ -268,6 +281,75 @@ class UnitBench:
         self.frames_checked += 1
         self.link.master_frame(port, frame, cycle)
 
+    # FAST BYTE PATHS
+    def schedule(self, port, cycle, frame, errors=(), complete=True):
+        # A reply from the buffer: loaded in the cycle before its first byte.
+        if len(frame) != REPLY_LENGTH or errors or not complete:
+            self.failures.append(f"port {port}: a faulty reply needs the byte drivers")
+            return
+        load = cycle - 1
+        while load in self.load_cycles:
+            load += 1
+        self.load_cycles.add(load)
+        self.at(load, lambda c, p=port, f=bytes(frame): self._load(p, f))
+
+    def _load(self, port, frame):
+        cycle = self.cycles.now()
+        self.load_cycles.discard(cycle)
+        self.catch_up(cycle)
+        now = self.now(cycle + 1)
+        for index, byte in enumerate(frame):
+            self.model.rx_byte(now, port, byte, index == 0, index == REPLY_LENGTH - 1, 0)
+        self.dut.tb_rx_frame.value = int.from_bytes(frame, "little")
+        self.dut.tb_rx_load.value = 1 << port
+        self._pulse("tb_rx_load", cycle)
+
+    async def _take_frames(self):
+        dut = self.dut
+        previous = 0
+        width = 8 * MASTER_LENGTH
+        while True:
+            await dut.tb_tx_done.value_change
+            done = int(dut.tb_tx_done.value)
+            frames = int(dut.tb_tx_frame.value)
+            lengths = int(dut.tb_tx_length.value)
+            cycle = self.cycles.now() - 1
+            for port in range(self.n_fib):
+                if not ((done ^ previous) >> port) & 1:
+                    continue
+                length = (lengths >> (6 * port)) & 0x3F
+                word = (frames >> (width * port)) & ((1 << width) - 1)
+                frame = word.to_bytes(MASTER_LENGTH, "little")[:length]
+                if length != MASTER_LENGTH:
+                    # The capture keeps the last 40 bytes only.
+                    frame = bytes(length)
+                self._tx_frame(port, frame, cycle)
+            previous = done
+
+    async def read_many(self, addresses):
+        """Reads through the testbench's sequencer, one request at a time.
+        Returns (data, error) per address."""
+        dut = self.dut
+        results = []
+        for first in range(0, len(addresses), N_READ):
+            chunk = addresses[first:first + N_READ]
+            await self.cycles.next_fall()
+            self.catch_up(self.cycles.now())
+            word = 0
+            for index, address in enumerate(chunk):
+                word |= address << (10 * index)
+            dut.tb_read_addr.value = word
+            dut.tb_read_count.value = len(chunk)
+            dut.tb_read_start.value = 1
+            await self.cycles.next_fall()
+            dut.tb_read_start.value = 0
+            await dut.tb_read_done.value_change
+            data = int(dut.tb_read_data.value)
+            errors = int(dut.tb_read_err.value)
+            for index in range(len(chunk)):
+                results.append(((data >> (32 * index)) & 0xFFFFFFFF, (errors >> index) & 1))
+        return results
+
     # HOST REGISTERS
     async def register(self, address, data=None):
         dut = self.dut
@@ -317,8 +399,11 @@ class UnitBench:
     async def start(self):
         await self.cycles.reset()
         self.model.reset()
-        self.rx.start()
-        self.tx.start()
+        if self.fast:
+            cocotb.start_soon(self._take_frames())
+        else:
+            self.rx.start()
+            self.tx.start()
         cocotb.start_soon(self._run_events())
 
     async def run_epochs(self, first, count, each=None, each_at=EPOCH_CYCLES - 160):
