@@ -1,6 +1,6 @@
 import numpy as np
 
-from fiber_bench import (COUNTERS, FLAG_VALID, FiberBoard, FiberTopBench, signed64)
+from fiber_bench import FLAG_VALID, FiberBoard, FiberTopBench
 from station import FINE_PER_PS, Fiber, Station, StationClock
 from stamp_bench import StampBench
 from timebase import fine_to_tod
