@@ -6,12 +6,10 @@ import cocotb
 from cocotb.triggers import Event, First, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 
-from axil import AxiLiteMaster
 from board import delay_line_time
-from cycles import Cycles
 from station import parse_master
-from testbench import start_clock, start_watchdog
 from timebase import P_PS
+from top_bench import TopBench
 
 # FIBER WINDOW
 FIB = 0x2C00
@@ -53,8 +51,6 @@ FLAG_VALID = 1 << 0
 FLAG_SAT = 1 << 1
 FLAG_CAL = 1 << 2
 CSR_IRQ_FIBER = 1 << 16
-
-BUILD_TAUS = {4: 11, 16: 17}
 
 
 def signed64(value):
@@ -344,42 +340,11 @@ class FiberLink:
 
 
 # TOP LEVEL
-class FiberTopBench:
-    """Clock, reset, watchdog and host port of skd_gnssdo with fiber ports."""
-
-    def __init__(self, dut, seed=1, watchdog=2_000_000, max_delay=3):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.n_ch = len(dut.tdc_valid)
-        self.n_fib = len(dut.fib_mark_pulse)
-        self.n_in = self.n_ch - 2 - self.n_fib
-        self.n_out = len(dut.pps_pulse)
-        self.n_tau = BUILD_TAUS[self.n_in]
-        self.gnss_channel = self.n_in
-        self.b_channel = self.n_in + 1
-        self.cycles = Cycles(dut)
-        start_clock(dut.clk)
-        start_watchdog(dut.clk, watchdog)
-        dut.rst.value = 1
-        dut.tdc_valid.value = 0
-        dut.tdc_code.value = 0
-        dut.m_axis_tready.value = 0
-        dut.m_fib_tx_ready.value = 0
-        for name in ("valid", "data", "first", "last", "error"):
-            getattr(dut, f"s_fib_rx_{name}").value = 0
-        self.host = AxiLiteMaster(dut, self.cycles, self.rng, max_delay)
+class FiberTopBench(TopBench):
+    """The top-level bench with the fiber window of each port."""
 
     def fiber_channel(self, port):
         return self.n_in + 2 + port
-
-    async def reset(self, cycles=4):
-        await self.cycles.reset(cycles)
-
-    async def read(self, address):
-        return await self.host.read_ok(address)
-
-    async def write(self, address, data):
-        await self.host.write_ok(address, data)
 
     def port_registers(self, port):
         return FiberRegisters(lambda offset: self.read(FIB + offset),
