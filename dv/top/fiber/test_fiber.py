@@ -6,12 +6,20 @@ from cal_bench import UNCAL
 from dnl import build_table, histogram
 from dnl_host import load_table
 from fiber_bench import CONTROL, FIB, STATUS, RxDriver
-from fiber_run import FiberRun
+from board_bench import LoopbackPath
+from fiber_run import FE_LATENCY_PS, FiberRun
+from lbk import LoopbackModel
+from loopback_bench import lbk_channel
 from records import check_stream
-from timebase import P_PS
+from timebase import P_PS, signed
+from top_bench import LBK
 
 THETA_BOUND_PS = 40.0       # linear code table with 20% bin spread, 3 ps station noise
 THETA_CAL_BOUND_PS = 15.0   # the same with the code tables of the model
+LOOPBACK_GAINS = (2, 5)
+LOOPBACK_PATH_PS = 3000.0
+LOOPBACK_EPOCHS = 6
+LIVE_HALF_CYCLES = 150      # live window each side of the station's mark
 DROP_COUNTERS = ("tx_skip", "rx_crc", "rx_length", "rx_type", "rx_phy", "rx_restart",
                  "queue_full", "stale", "duplicate", "no_mark", "multi_mark", "stepped",
                  "outlier")
@@ -106,7 +114,9 @@ async def test_user_burst_before_station_mark(dut):
     stamp.expect_driven()
     user = [record for record in stamp.stream.records if record.channel < bench.n_in]
     stream_failures, text = check_stream(stamp.model, user, await stamp.stream_drops())
-    dut._log.info(f"{offered[0]} user events offered, {text}, "
+    driven = sum(1 for strobe in stamp.driver.driven
+                 if strobe.kind == "live" and strobe.channel < bench.n_in)
+    dut._log.info(f"{driven} user events driven of {offered[0]} placed, {text}, "
                   f"{len(stamp.stream.records) - len(user)} other records on the stream")
     failures += stream_failures + run.board.errors + stamp.stream.errors
     assert not failures, "\n".join(failures[:20])
@@ -115,11 +125,12 @@ async def test_user_burst_before_station_mark(dut):
 @cocotb.test()
 async def test_fiber_channel_calibration(dut):
     # Code tables built by the model from 2^16 uniform hits are loaded into
-    # every fiber channel and swapped in, and each channel's loopback latency
-    # is loaded. The station marks then take the table and the latency, so
-    # the exchanges equal the model's with those tables and theta comes
-    # closer to the truth than on the linear table.
-    run = FiberRun(dut, seed=83, watchdog=30 * 4800, spread=0.5)
+    # every fiber channel and swapped in, each channel's loopback latency is
+    # loaded, and the exchanges then equal the model's with those tables.
+    # Port 0's channel then runs the loopback tracker with its live window
+    # around the station's mark: every injection is a sample, the tracker
+    # follows the model, and the injections never take the mark's place.
+    run = FiberRun(dut, seed=83, watchdog=40 * 4800, spread=0.5)
     bench = run.bench
     stamp = run.stamp
     rng = np.random.default_rng(83)
@@ -139,9 +150,75 @@ async def test_fiber_channel_calibration(dut):
             failures.append(f"UNCAL {uncal:#x} after the tables of the fiber channels")
 
     await run.start(prepare=load_tables)
-    await run.run(11)
+    await run.run(8)
     await check_ports(run, dut, range(bench.n_fib), THETA_CAL_BOUND_PS)
-    failures += run.board.errors
+
+    # LOOPBACK ON PORT 0
+    channel = run.fiber_channels[0]
+    table = stamp.model.tables[channel]
+    model = LoopbackModel(bench.n_ch, *LOOPBACK_GAINS)
+    path_fine = int(round(LOOPBACK_PATH_PS * 65.536))
+    model.path[channel] = path_fine
+    tracker = model.trackers[channel]
+    initial = stamp.latency_fine[channel]
+    tracker.load(initial)
+    exchange = run.stations[0].exchanges[-1]
+    tick = run.grids[exchange.tag][1]
+    arrival = stamp.clock.first_edge_at_or_after(exchange.mark_back_ps) - tick
+    window_start = (arrival - LIVE_HALF_CYCLES) % 4800
+    loopback = LoopbackPath(dut, bench.cycles, stamp.clock, stamp.driver, LOOPBACK_PATH_PS).start()
+    await bench.write(lbk_channel(0x100, channel), window_start)
+    await bench.write(lbk_channel(0x180, channel), 2 * LIVE_HALF_CYCLES)
+    await bench.write(lbk_channel(0x200, channel), initial)
+    await bench.write(LBK + 0x004, LOOPBACK_GAINS[0] | LOOPBACK_GAINS[1] << 8)
+    await bench.write(lbk_channel(0x080, channel), path_fine)
+    await bench.write(LBK + 0x000, 1 << channel)
+    before = await run.counters(0)
+    handled = 0
+    injections = 0
+    for _ in range(LOOPBACK_EPOCHS):
+        await run.run(1)
+        pulses = loopback.pulses[handled:]
+        handled = len(loopback.pulses)
+        for cycle, pulse_channel, code, strobe in pulses:
+            injections += 1
+            if pulse_channel != channel:
+                failures.append(f"injection on channel {pulse_channel}")
+                continue
+            expected_code = model.expected_code(channel)
+            if code != expected_code:
+                failures.append(f"loopback code {code}, model {expected_code}")
+            returns = [(strobe.coarse, strobe.code)] if strobe.driven is not None else []
+            kind, _ = model.injection(channel, code, cycle, returns, table)
+            if kind != "sample":
+                failures.append(f"loopback return at cycle {cycle} was {kind}")
+            offset = (cycle - run.tick) % 4800
+            if (offset - window_start) % 4800 < 2 * LIVE_HALF_CYCLES:
+                failures.append(f"injection {offset} cycles after the tick, inside the live window")
+        estimate = signed(await bench.read(lbk_channel(0x280, channel)), 32)
+        drift = signed(await bench.read(lbk_channel(0x300, channel)), 32)
+        in_use = await bench.read(lbk_channel(0x380, channel))
+        expected = (tracker.estimate, tracker.drift, tracker.register)
+        if (estimate, drift, in_use) != expected:
+            failures.append(f"estimate, drift, in use {(estimate, drift, in_use)}, model {expected}")
+    loopback_counts = {name: await bench.read(LBK + 0x020 + 4 * index)
+                       for index, name in enumerate(("samples", "collisions", "missing", "skipped"))}
+    after = await run.counters(0)
+    dut._log.info(f"port 0 loopback: {injections} injections, counters {loopback_counts}, "
+                  f"latency in use {tracker.in_use / 65.536:.2f} ps against "
+                  f"{FE_LATENCY_PS:.2f} ps, exchanges accepted {after['accepted'] - before['accepted']}")
+    if injections < LOOPBACK_EPOCHS - 1:
+        failures.append(f"{injections} injections in {LOOPBACK_EPOCHS} epochs")
+    if loopback_counts["collisions"] or loopback_counts["missing"]:
+        failures.append(f"loopback counters {loopback_counts}")
+    for name in ("no_mark", "multi_mark", "mark_unpaired"):
+        if after[name] != before[name]:
+            failures.append(f"port 0: {name} moved from {before[name]} to {after[name]} "
+                            f"under loopback")
+    if after["accepted"] - before["accepted"] < LOOPBACK_EPOCHS - 2:
+        failures.append(f"port 0: {after['accepted'] - before['accepted']} exchanges accepted "
+                        f"in {LOOPBACK_EPOCHS} loopback epochs")
+    failures += run.board.errors + loopback.errors
     assert not failures, "\n".join(failures[:20])
 
 
