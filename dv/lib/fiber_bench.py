@@ -234,7 +234,12 @@ class RxDriver:
         self.idle()
 
     def schedule(self, port, cycle, frame, errors=(), complete=True):
-        self.queues[port].append((cycle, bytes(frame), set(errors), complete))
+        # Frames leave in the order of their cycles, as they reach the port.
+        queue = self.queues[port]
+        index = len(queue)
+        while index and queue[index - 1][0] > cycle:
+            index -= 1
+        queue.insert(index, (cycle, bytes(frame), set(errors), complete))
         self.kick.set()
 
     def _next_cycle(self, now):

@@ -69,3 +69,45 @@ async def test_no_exchange_lost(dut):
             if counts[name]:
                 failures.append(f"port {port}: {name} counted {counts[name]}")
     assert not failures, "\n".join(failures[:20])
+
+
+@cocotb.test()
+async def test_station_faults(dut):
+    # Each fault of the station in turn on port 0, with port 1 clean beside
+    # it: a bad CRC, a lost mark, a lost frame, a duplicated reply, a late
+    # reply, a step between t2 and t3, a PHY error, a short frame, a wrong
+    # type and a frame cut by the next. Every counter, frame and result
+    # against the model, and port 1 loses no exchange.
+    n_fib = min(2, len(dut.mark_valid))
+    stations = make_stations(25, n_fib)
+    bench = UnitBench(dut, stations, seed=25, our_stamp_noise_ps=STAMP_NOISE_PS,
+                      tx_ready=0.9, rx_gap=0.05)
+    await bench.start()
+    ports = list(range(n_fib))
+    await setup_ports(bench, ports, ratio=[0] * n_fib)
+    results = Results(bench, ports)
+    # The late reply pairs with a later exchange's mark, so it comes last.
+    faults = ("crc", "lose_mark", "lose_frame", "duplicate", "step", "phy_error", "length",
+              "type", "restart", "late")
+    clean = 4
+    epochs = clean + 3 * len(faults) + 6
+
+    async def each(epoch):
+        await results.read(epoch)
+        index = epoch - clean
+        if index >= 0 and index % 3 == 0 and index // 3 < len(faults):
+            stations[0].inject(faults[index // 3])
+
+    await bench.run_epochs(1, epochs, each=each)
+    counters = await counters_against_model(bench, ports)
+    failures = list(bench.failures) + bench.tx.errors
+    dut._log.info(f"port 0 counters with faults: {counters[0]}")
+    for name in ("rx_crc", "no_mark", "duplicate", "stepped", "rx_phy", "rx_length",
+                 "rx_type", "rx_restart", "mark_unpaired"):
+        if not counters[0][name]:
+            failures.append(f"port 0: {name} not counted")
+    lost = [epoch for epoch in range(LINK_EPOCHS + 1, epochs)
+            if epoch & 0xFFFF not in results.seen[1]]
+    if lost:
+        failures.append(f"port 1: exchanges of epochs {lost[:8]} lost")
+    assert not failures, "\n".join(failures[:20])

@@ -63,8 +63,8 @@ async def test_holdover_theta(dut):
     await setup_ports(bench, ports, ratio=ratio, control=CONTROL_ENABLE | CONTROL_CAL | 14 << 8)
     results = Results(bench, ports)
     await bench.run_epochs(1, calibration,
-                           each=lambda epoch: results.read(epoch, with_a0=epoch % 64 == 0))
-    await results.read(calibration, with_a0=True)
+                           each=lambda epoch: results.read(epoch, with_a0=epoch % 64 == 0
+                                                           or epoch == calibration))
     for station in stations:
         station.gnss_usable = False
     bench.our_usable = False

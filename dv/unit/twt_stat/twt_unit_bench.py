@@ -136,8 +136,9 @@ class UnitBench:
             self.model.decide(self.now(min(due)))
 
     # EVENTS
-    def at(self, cycle, action):
-        heapq.heappush(self.events, (cycle, next(self.order), action))
+    def at(self, cycle, action, late=False):
+        # A late action runs after the others of its cycle.
+        heapq.heappush(self.events, (cycle, int(late), next(self.order), action))
         self.kick.set()
 
     async def _run_events(self):
@@ -153,18 +154,21 @@ class UnitBench:
                 if int(get_sim_time("ps")) != self.cycles.fall_time(cycle):
                     continue
             elif delta < 0:
-                _, _, action = heapq.heappop(self.events)
+                _, _, _, action = heapq.heappop(self.events)
                 self.failures.append(f"event {action} at cycle {cycle} came late")
                 continue
             while self.events and self.events[0][0] == cycle:
-                _, _, action = heapq.heappop(self.events)
+                _, _, _, action = heapq.heappop(self.events)
                 action(cycle)
 
     # MARKS AND TICKS
     def schedule_epoch(self, epoch):
         tick = self.tick_cycle(epoch)
         self.at(tick - 1, lambda cycle: self._before_tick(epoch))
-        self.at(tick, lambda cycle: self._tick(epoch))
+        # A mark in the cycle of the tick still sees the state before the
+        # tick (the shadowed settings and the link), so the model takes the
+        # tick last.
+        self.at(tick, lambda cycle: self._tick(epoch), late=True)
 
     def _before_tick(self, epoch):
         dut = self.dut
