@@ -3,7 +3,7 @@
 // PORTS
 public_flat_rw -module "skd_twt_tb" -var "clk"
 public_flat_rw -module "skd_twt_tb" -var "rst"
-public_flat_rw -module "skd_twt_tb" -var "mark_valid"
+public_flat_rw -module "skd_twt_tb" -var "mark_toggle"
 public_flat_rw -module "skd_twt_tb" -var "mark_tag"
 public_flat_rw -module "skd_twt_tb" -var "mark_generation"
 public_flat_rw -module "skd_twt_tb" -var "mark_slewing"
@@ -14,11 +14,11 @@ public_flat_rw -module "skd_twt_tb" -var "tod_generation"
 public_flat_rw -module "skd_twt_tb" -var "tod_slewing"
 public_flat_rd -module "skd_twt_tb" -var "tod_time"
 public_flat_rd -module "skd_twt_tb" -var "epoch_tick"
-public_flat_rw -module "skd_twt_tb" -var "s_fib_valid"
+public_flat_rw -module "skd_twt_tb" -var "s_fib_toggle"
 public_flat_rw -module "skd_twt_tb" -var "s_fib_port"
 public_flat_rw -module "skd_twt_tb" -var "s_fib_time"
 public_flat_rw -module "skd_twt_tb" -var "s_fib_generation"
-public_flat_rw -module "skd_twt_tb" -var "s_reading_valid"
+public_flat_rw -module "skd_twt_tb" -var "s_reading_toggle"
 public_flat_rw -module "skd_twt_tb" -var "s_reading_tag"
 public_flat_rw -module "skd_twt_tb" -var "s_reading_value"
 public_flat_rw -module "skd_twt_tb" -var "s_reading_generation"
@@ -42,7 +42,7 @@ public_flat_rd -module "skd_twt_tb" -var "s_reg_ack"
 public_flat_rd -module "skd_twt_tb" -var "s_reg_rdata"
 public_flat_rd -module "skd_twt_tb" -var "s_reg_err"
 public_flat_rw -module "skd_twt_tb" -var "tb_fast"
-public_flat_rw -module "skd_twt_tb" -var "tb_rx_load"
+public_flat_rw -module "skd_twt_tb" -var "tb_rx_toggle"
 public_flat_rw -module "skd_twt_tb" -var "tb_rx_frame"
 public_flat_rd -module "skd_twt_tb" -var "tb_tx_done"
 public_flat_rd -module "skd_twt_tb" -var "tb_tx_frame"

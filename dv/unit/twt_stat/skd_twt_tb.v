@@ -3,14 +3,14 @@
 
 module skd_twt_tb #(
     parameter N_FIB        = 4,
-    parameter EPOCH_CYCLES = 480,
+    parameter EPOCH_CYCLES = 256,
     parameter BOUND_LAG    = 24,
     parameter N_READ       = 48
 ) (
     input  wire                           clk,
     input  wire                           rst,
     // link marks, driven by the test
-    input  wire [              N_FIB-1:0] mark_valid,
+    input  wire [              N_FIB-1:0] mark_toggle,
     input  wire [ `SKD_TAG_W*N_FIB-1:0]   mark_tag,
     input  wire [ `SKD_GEN_W*N_FIB-1:0]   mark_generation,
     input  wire [              N_FIB-1:0] mark_slewing,
@@ -23,12 +23,12 @@ module skd_twt_tb #(
     output wire [    `SKD_TIME_W-1:0]     tod_time,
     output wire                           epoch_tick,
     // receive marks
-    input  wire                           s_fib_valid,
+    input  wire                           s_fib_toggle,
     input  wire [     `SKD_FIB_W-1:0]     s_fib_port,
     input  wire [    `SKD_TIME_W-1:0]     s_fib_time,
     input  wire [`SKD_STEP_GEN_W-1:0]     s_fib_generation,
     // our GNSS reading
-    input  wire                           s_reading_valid,
+    input  wire                           s_reading_toggle,
     input  wire [     `SKD_TAG_W-1:0]     s_reading_tag,
     input  wire [    `SKD_DIFF_W-1:0]     s_reading_value,
     input  wire [     `SKD_GEN_W-1:0]     s_reading_generation,
@@ -55,7 +55,7 @@ module skd_twt_tb #(
     output wire                           s_reg_err,
     // testbench helpers: frame buffers and a register read sequencer
     input  wire                           tb_fast,
-    input  wire [              N_FIB-1:0] tb_rx_load,
+    input  wire [              N_FIB-1:0] tb_rx_toggle,
     input  wire [8*`SKD_TWT_REPLY_LEN-1:0] tb_rx_frame,
     output reg  [              N_FIB-1:0] tb_tx_done,
     output wire [8*`SKD_TWT_MASTER_LEN*N_FIB-1:0] tb_tx_frame,
@@ -135,6 +135,33 @@ module skd_twt_tb #(
   assign epoch_tick = (epoch_count_reg == 32'd0) && (cycle_reg != 64'd0);
 
   wire [`SKD_BOUND_W-1:0] delivery_bound = {2'd0, sort_key(bound_fine)};
+
+  // PULSES
+  // The test flips a toggle input to raise its pulse for exactly one cycle,
+  // so that it never has to lower it.
+  reg  [N_FIB-1:0] mark_toggle_reg;
+  reg              s_fib_toggle_reg;
+  reg              s_reading_toggle_reg;
+  reg  [N_FIB-1:0] tb_rx_toggle_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mark_toggle_reg      <= {N_FIB{1'b0}};
+      s_fib_toggle_reg     <= 1'b0;
+      s_reading_toggle_reg <= 1'b0;
+      tb_rx_toggle_reg     <= {N_FIB{1'b0}};
+    end else begin
+      mark_toggle_reg      <= mark_toggle;
+      s_fib_toggle_reg     <= s_fib_toggle;
+      s_reading_toggle_reg <= s_reading_toggle;
+      tb_rx_toggle_reg     <= tb_rx_toggle;
+    end
+  end
+
+  wire [N_FIB-1:0] mark_valid      = mark_toggle ^ mark_toggle_reg;
+  wire             s_fib_valid     = s_fib_toggle ^ s_fib_toggle_reg;
+  wire             s_reading_valid = s_reading_toggle ^ s_reading_toggle_reg;
+  wire [N_FIB-1:0] tb_rx_load      = tb_rx_toggle ^ tb_rx_toggle_reg;
 
   // REPLY BUFFERS
   // A loaded frame goes out one byte per cycle from the next cycle on.

@@ -11,7 +11,7 @@ from twt_unit_bench import UnitBench
 async def test_theta_with_true_asymmetry(dut):
     # A0 written as each station's true asymmetry, R zero and a fixed length:
     # theta against the station's true offset over 300 epochs on every port.
-    n_fib = len(dut.mark_valid)
+    n_fib = len(dut.mark_toggle)
     stations = make_stations(21, n_fib)
     bench = UnitBench(dut, stations, seed=21, our_stamp_noise_ps=STAMP_NOISE_PS, fast=True)
     await bench.start()
@@ -43,7 +43,7 @@ async def test_no_exchange_lost(dut):
     # One exchange per port and epoch on every port, with back-pressure on
     # transmit and gaps on receive, no faults: every epoch's exchange is
     # accepted once the link is up, and no error counter moves.
-    n_fib = len(dut.mark_valid)
+    n_fib = len(dut.mark_toggle)
     stations = make_stations(24, n_fib)
     bench = UnitBench(dut, stations, seed=24, our_stamp_noise_ps=STAMP_NOISE_PS,
                       tx_ready=0.7, rx_gap=0.1)
@@ -78,7 +78,7 @@ async def test_station_faults(dut):
     # reply, a step between t2 and t3, a PHY error, a short frame, a wrong
     # type and a frame cut by the next. Every counter, frame and result
     # against the model, and port 1 loses no exchange.
-    n_fib = min(2, len(dut.mark_valid))
+    n_fib = min(2, len(dut.mark_toggle))
     stations = make_stations(25, n_fib)
     bench = UnitBench(dut, stations, seed=25, our_stamp_noise_ps=STAMP_NOISE_PS,
                       tx_ready=0.9, rx_gap=0.05)

@@ -12,7 +12,7 @@ from twt_unit_bench import EPOCH_CYCLES, UnitBench
 async def test_asymmetry_calibration(dut):
     # Calibration with K = 12 at 1 ns rms GNSS noise at each end: A0 after the
     # sum phase against the true fixed asymmetry.
-    n_fib = min(2, len(dut.mark_valid))
+    n_fib = min(2, len(dut.mark_toggle))
     stations = make_stations(22, n_fib, gnss_noise_ps=1000.0)
     bench = UnitBench(dut, stations, seed=22, our_stamp_noise_ps=STAMP_NOISE_PS,
                       our_gnss_noise_ps=1000.0, fast=True)
@@ -48,7 +48,7 @@ async def test_holdover_theta(dut):
     # Calibration with K = 14 at 0.5 ns rms per end, with R set to the fibre's
     # ratio and the round trip drifting 2 ns over the run, then 1,000 epochs
     # with GNSS unusable at both ends: theta against the true offset.
-    n_fib = min(2, len(dut.mark_valid))
+    n_fib = min(2, len(dut.mark_toggle))
     stations = make_stations(23, n_fib, gnss_noise_ps=500.0)
     calibration = (1 << 14) + 8
     outage = 1000

@@ -16,7 +16,7 @@ from timebase import P_PS, fine_to_tod, tod_of_cycle, tod_to_fine
 from tod import P_U, U_PER_FINE, TimeOfDay
 from twt import TwtModel, Now, sort_key
 
-EPOCH_CYCLES = 480
+EPOCH_CYCLES = 256
 BOUND_LAG = 24                  # skd_twt_tb parameters
 DELIVERY_LAG = 8                # receive mark to its record, cycles
 N_READ = 48                     # skd_twt_tb read sequencer
@@ -44,7 +44,7 @@ class UnitBench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.noise = np.random.default_rng(seed + 1000)
-        self.n_fib = len(dut.mark_valid)
+        self.n_fib = len(dut.mark_toggle)
         self.stations = stations
         self.cycles = Cycles(dut)
         self.tod = TimeOfDay()
@@ -53,8 +53,8 @@ class UnitBench:
         self.our_gnss_noise = our_gnss_noise_ps
         self.our_usable = True
         self._gnss_mode = 0
-        self.driven = {}                # pulse input -> last cycle it was driven high
-        self.mark_drive = (None, 0, 0, 0)
+        self.toggles = {}               # pulse -> value of its toggle input
+        self.mark_drive = (None, 0, 0)
         self.failures = []
         self.events = []
         self.order = itertools.count()
@@ -66,11 +66,11 @@ class UnitBench:
         start_watchdog(dut.clk, watchdog)
         for name in ("rst",):
             getattr(dut, name).value = 1
-        for name in ("mark_valid", "mark_tag", "mark_generation", "mark_slewing", "mark_time",
-                     "tod_generation", "tod_slewing", "s_fib_valid", "s_fib_port", "s_fib_time",
-                     "s_fib_generation", "s_reading_valid", "s_reading_tag", "s_reading_value",
+        for name in ("mark_toggle", "mark_tag", "mark_generation", "mark_slewing", "mark_time",
+                     "tod_generation", "tod_slewing", "s_fib_toggle", "s_fib_port", "s_fib_time",
+                     "s_fib_generation", "s_reading_toggle", "s_reading_tag", "s_reading_value",
                      "s_reading_generation", "s_reading_usable", "gnss_mode", "s_reg_req",
-                     "s_reg_write", "s_reg_addr", "s_reg_wdata", "tb_rx_load", "tb_rx_frame",
+                     "s_reg_write", "s_reg_addr", "s_reg_wdata", "tb_rx_toggle", "tb_rx_frame",
                      "tb_read_start", "tb_read_addr", "tb_read_count"):
             getattr(dut, name).value = 0
         self.fast = fast
@@ -171,9 +171,8 @@ class UnitBench:
         self.at(tick, lambda cycle: self._tick(epoch), late=True)
 
     def _before_tick(self, epoch):
-        dut = self.dut
-        enable = int(dut.link_enable.value)
-        phases = int(dut.link_phase.value)
+        enable = int(self.dut.link_enable.value)
+        phases = int(self.dut.link_phase.value)
         model_enable = self.model.link_enable()
         model_phase = self.model.link_phase()
         tick = self.tick_cycle(epoch)
@@ -207,30 +206,23 @@ class UnitBench:
         self.marks[port].append((tag, cycle, realized))
 
         # Marks of several ports can share a cycle.
-        at, valid, tags, times = self.mark_drive
+        at, tags, times = self.mark_drive
         if at != cycle:
-            valid = tags = times = 0
-        valid |= 1 << port
+            tags = times = 0
         tags |= tag << (16 * port)
         times |= word << (94 * port)
-        self.mark_drive = (cycle, valid, tags, times)
-        dut.mark_valid.value = valid
+        self.mark_drive = (cycle, tags, times)
         dut.mark_tag.value = tags
         dut.mark_time.value = times
-        dut.mark_generation.value = 0
-        dut.mark_slewing.value = 0
-        self._pulse("mark_valid", cycle)
+        self._pulse("mark", 1 << port)
         leave_ps = self.edge_ps(cycle) + code * P_PS / 256
         self.link.mark_left(port, cycle, code, leave_ps)
 
-    def _pulse(self, name, cycle):
-        # High for this cycle only, unless driven again in the next one.
-        self.driven[name] = cycle
-        self.at(cycle + 1, lambda c: self._clear(name, c))
-
-    def _clear(self, name, cycle):
-        if self.driven.get(name) != cycle:
-            getattr(self.dut, name).value = 0
+    def _pulse(self, name, bits=1):
+        # Flips the toggle of a pulse, which is then high for this cycle.
+        value = self.toggles.get(name, 0) ^ bits
+        self.toggles[name] = value
+        getattr(self.dut, f"{name}_toggle").value = value
 
     # RECEIVE MARKS
     def _deliver_mark(self, port, true_ps, exchange):
@@ -249,11 +241,9 @@ class UnitBench:
         word = time_word(fine)
         self.model.receive_mark(port, word, 0)
         dut = self.dut
-        dut.s_fib_valid.value = 1
         dut.s_fib_port.value = port
         dut.s_fib_time.value = word
-        dut.s_fib_generation.value = 0
-        self._pulse("s_fib_valid", cycle)
+        self._pulse("s_fib")
 
     # OUR READING
     def _reading(self, epoch):
@@ -264,12 +254,10 @@ class UnitBench:
         tag = epoch & 0xFFFF
         self.model.reading(tag, value, 0, int(self.our_usable))
         dut = self.dut
-        dut.s_reading_valid.value = 1
         dut.s_reading_tag.value = tag
         dut.s_reading_value.value = value & ((1 << 64) - 1)
-        dut.s_reading_generation.value = 0
         dut.s_reading_usable.value = int(self.our_usable)
-        self._pulse("s_reading_valid", cycle)
+        self._pulse("s_reading")
 
     # BYTE STREAMS
     def _rx_byte(self, port, cycle, data, first, last, error):
@@ -305,8 +293,7 @@ class UnitBench:
         for index, byte in enumerate(frame):
             self.model.rx_byte(now, port, byte, index == 0, index == REPLY_LENGTH - 1, 0)
         self.dut.tb_rx_frame.value = int.from_bytes(frame, "little")
-        self.dut.tb_rx_load.value = 1 << port
-        self._pulse("tb_rx_load", cycle)
+        self._pulse("tb_rx", 1 << port)
 
     async def _take_frames(self):
         dut = self.dut
@@ -410,7 +397,7 @@ class UnitBench:
             self.tx.start()
         cocotb.start_soon(self._run_events())
 
-    async def run_epochs(self, first, count, each=None, each_at=EPOCH_CYCLES - 160):
+    async def run_epochs(self, first, count, each=None, each_at=EPOCH_CYCLES - 80):
         """Schedules ticks first to first + count - 1 and waits for them. each
         is awaited once in every epoch, each_at cycles after its tick, or
         when the one before it has finished."""
