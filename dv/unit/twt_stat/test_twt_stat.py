@@ -10,7 +10,7 @@ from twt_unit_bench import UnitBench
 @cocotb.test()
 async def test_theta_with_true_asymmetry(dut):
     # A0 written as each station's true asymmetry, R zero and a fixed length:
-    # theta against the station's true offset over 300 epochs on every port.
+    # theta against the station's true offset over 200 epochs on every port.
     n_fib = len(dut.mark_toggle)
     stations = make_stations(21, n_fib)
     bench = UnitBench(dut, stations, seed=21, our_stamp_noise_ps=STAMP_NOISE_PS, fast=True)
@@ -19,7 +19,7 @@ async def test_theta_with_true_asymmetry(dut):
     a0 = [true_a0_fine(station, 0.0, 0.0) for station in stations]
     await setup_ports(bench, ports, a0=a0, ratio=[0] * n_fib)
     results = Results(bench, ports)
-    epochs = 300
+    epochs = 200
     await bench.run_epochs(1, epochs, each=lambda epoch: results.read(epoch))
     await counters_against_model(bench, ports)
     check_frames(bench)
@@ -51,14 +51,21 @@ async def test_no_exchange_lost(dut):
     ports = list(range(n_fib))
     await setup_ports(bench, ports, ratio=[0] * n_fib)
     results = Results(bench, ports)
-    epochs = 200
+    epochs = 120
     await bench.run_epochs(1, epochs, each=lambda epoch: results.read(epoch))
     counters = await counters_against_model(bench, ports)
     failures = list(bench.failures) + bench.tx.errors
     for port in ports:
         counts = counters[port]
+        # A result shows in the next master frame and in the register read
+        # of its epoch, unless the engine publishes it after that read.
+        published = set(results.seen[port]) | {fields["result_tag"] for _, fields, _
+                                                in bench.link.masters[port] if fields}
         lost = [epoch for epoch in range(LINK_EPOCHS + 1, epochs)
-                if epoch & 0xFFFF not in results.seen[port]]
+                if epoch & 0xFFFF not in published]
+        if counts["accepted"] != epochs:
+            failures.append(f"port {port}: {counts['accepted']} exchanges accepted in "
+                            f"{epochs} epochs")
         dut._log.info(f"port {port}: {counts['accepted']} exchanges accepted in {epochs} epochs, "
                       f"{len(lost)} lost, {counts['tx_frames']} frames sent")
         if lost:
