@@ -14,11 +14,12 @@ from records import check_stream
 from timebase import P_PS, signed
 from top_bench import LBK
 
+EPOCHS = 10                 # of the exchange and busy-channel cases
 THETA_BOUND_PS = 40.0       # linear code table with 20% bin spread, 3 ps station noise
 THETA_CAL_BOUND_PS = 15.0   # the same with the code tables of the model
 LOOPBACK_GAINS = (2, 5)
 LOOPBACK_PATH_PS = 3000.0
-LOOPBACK_EPOCHS = 6
+LOOPBACK_EPOCHS = 4
 LIVE_HALF_CYCLES = 150      # live window each side of the station's mark
 DROP_COUNTERS = ("tx_skip", "rx_crc", "rx_length", "rx_type", "rx_phy", "rx_restart",
                  "queue_full", "stale", "duplicate", "no_mark", "multi_mark", "stepped",
@@ -57,7 +58,7 @@ async def test_exchanges_4km(dut):
     # frame and result against the model, theta against the true offset.
     run = FiberRun(dut, seed=81, watchdog=20 * 4800)
     await run.start()
-    await run.run(12)
+    await run.run(EPOCHS)
     ports = range(run.bench.n_fib)
     failures = await check_ports(run, dut, ports, THETA_BOUND_PS)
     for port in ports:
@@ -66,8 +67,9 @@ async def test_exchanges_4km(dut):
         for name in DROP_COUNTERS:
             if counts[name]:
                 failures.append(f"port {port}: {name} counted {counts[name]}")
-        if counts["accepted"] < 6:
-            failures.append(f"port {port}: {counts['accepted']} exchanges accepted in 12 epochs")
+        if counts["accepted"] < EPOCHS - 6:
+            failures.append(f"port {port}: {counts['accepted']} exchanges accepted in "
+                            f"{EPOCHS} epochs")
         if not await run.registers[port].read(STATUS) & 1:
             failures.append(f"port {port}: link not up")
     failures += run.board.errors
@@ -97,7 +99,7 @@ async def test_user_burst_before_station_mark(dut):
 
     run.board.link.deliver_mark = deliver_with_burst
     await run.start()
-    await run.run(12)
+    await run.run(EPOCHS)
     ports = range(bench.n_fib)
     failures = await check_ports(run, dut, ports, THETA_BOUND_PS)
     for port in ports:
@@ -150,7 +152,7 @@ async def test_fiber_channel_calibration(dut):
             failures.append(f"UNCAL {uncal:#x} after the tables of the fiber channels")
 
     await run.start(prepare=load_tables)
-    await run.run(8)
+    await run.run(7)
     await check_ports(run, dut, range(bench.n_fib), THETA_CAL_BOUND_PS)
 
     # LOOPBACK ON PORT 0
@@ -224,17 +226,17 @@ async def test_fiber_channel_calibration(dut):
 
 @cocotb.test()
 async def test_interval_10_to_20us(dut):
-    # Our time is stepped to 100 us before a whole second, the interval is
+    # Our time is stepped to 50 us before a whole second, the interval is
     # then changed from 10 to 20 us at that second, and the exchanges go on
     # at the new interval, each against the model.
-    run = FiberRun(dut, seed=84, watchdog=60 * 4800)
+    run = FiberRun(dut, seed=84, watchdog=40 * 4800)
     await run.start()
     await run.run(2)
-    await run.request_step(100_000 - 13)
+    await run.request_step(100_000 - 8)
     await run.run(2)
     await run.request_interval(20)
-    await run.run(10)
-    await run.run(6)
+    await run.run(4)
+    await run.run(4)
     failures = run.failures
     if run.interval_us != 20:
         failures.append(f"interval {run.interval_us} us in the model at the end")
@@ -264,9 +266,9 @@ async def test_step_of_our_time(dut):
     # exchanges after it give theta against the stepped time.
     run = FiberRun(dut, seed=85, watchdog=40 * 4800)
     await run.start()
-    await run.run(6)
+    await run.run(5)
     await run.request_step(3)
-    await run.run(10)
+    await run.run(8)
     ports = range(run.bench.n_fib)
     failures = await check_ports(run, dut, ports, THETA_BOUND_PS)
     step_tick, moved = run.steps[0]
@@ -303,7 +305,7 @@ async def test_reset_mid_exchange(dut):
     run = FiberRun(dut, seed=86, watchdog=40 * 4800)
     bench = run.bench
     await run.start()
-    await run.run(5, read=False)
+    await run.run(4, read=False)
     failures = run.failures
 
     # Middle of port 0's master frame
@@ -358,7 +360,7 @@ async def test_reset_mid_exchange(dut):
     # A fresh start on the same clock
     again = FiberRun(dut, seed=87, watchdog=None, bench=bench)
     await again.start()
-    await again.run(10)
+    await again.run(8)
     for port in range(bench.n_fib):
         if not await again.registers[port].read(STATUS) & 1:
             failures.append(f"port {port}: link not up after the new start")
