@@ -152,7 +152,7 @@ waiting at the previous tick is dropped and counted in MARK_UNPAIRED. The
 receive-mark queue holds 4 marks, and a mark that finds it full is dropped
 and counted in MARK_UNPAIRED. So a mark pairs with at most one frame, and
 every receive mark that an enabled port takes is paired, counted in
-MARK_UNPAIRED or emptied, uncounted, by a disable.
+MARK_UNPAIRED or emptied, uncounted, by a disable or a reset.
 
 A decision leaves on ``m_decision_*`` with the reply's tag, t2, t3, station
 generation, status byte and reading, also when the reply is dropped at
@@ -195,10 +195,10 @@ Cycles of the front end
 Each port takes its inputs in the cycle in which they are high, as follows.
 Every count below pulses its ``event_*`` output once.
 
-- A mark in cycle m: its entry is written at the end of cycle m + 2, so a
-  check in cycle m + 3 or later sees it and a check up to m + 2 sees the
+- A mark in cycle m: its entry is written at the end of cycle m + 3, so a
+  check in cycle m + 4 or later sees it and a check up to m + 3 sees the
   entry before. The entry of the exchange that this mark skips is made
-  invalid at the end of m + 2 as well, unless this mark writes the same
+  invalid at the end of m + 3 as well, unless this mark writes the same
   entry. The first byte is offered from m + 1 at the earliest, TX_SKIP
   pulses in m + 1, and ``last_mark_tag`` gives the tag from m + 1. TX_FRAMES
   pulses in the cycle after the transfer of a last byte.
@@ -234,7 +234,7 @@ Every count below pulses its ``event_*`` output once.
   receive mark and makes no check or decision. At the end of that cycle its
   table is invalid, both queues and the frame being received are emptied, a
   frame that has not been offered is dropped, and no exchange before it
-  counts as skipped later. The entry of a mark taken in the two cycles
+  counts as skipped later. The entry of a mark taken in the three cycles
   before is not written. A frame already offered is sent to its end and
   counted in TX_FRAMES, and decisions and counts of earlier cycles still
   leave.
@@ -300,7 +300,7 @@ bit name       meaning
 === ========== ====================================================
 0   VALID      the link was up for this exchange
 1   SAT        a difference, RTT, A or PROD was saturated or not formed
-2   CAL        the port was calibrated when the result was formed
+2   CAL        the port was calibrated at the exchange's decision
 === ========== ====================================================
 
 The master frame of every exchange carries the last result published
@@ -364,9 +364,9 @@ The parts arrive as follows:
 So the station's reading of a reply always arrives before the exchange
 part of the same reply. Parts of one port that arrive in the same cycle are
 taken in the order exchange, station reading, our reading. A part replaces
-an earlier part of the same kind and tag. A slot forms at most one sample,
-and a part that finds its slot's sample formed, with the same tag, is
-ignored. The sample is formed exactly, so g_s - g_m and the factor 2 never
+an earlier part of the same kind and tag. A slot closes when its third part
+arrives, whether or not that forms a sample, and a later part with the same
+tag is then ignored, so a slot forms at most one sample. The sample is formed exactly, so g_s - g_m and the factor 2 never
 overflow, and the range check is made on the exact value.
 
 A sample is formed only while ENABLE and CAL are both set, and it is
@@ -390,7 +390,9 @@ following rules complete the two phases:
   written value.
 
 An exchange uses the A0_p in force at its decision, including every update
-that finished before it.
+that finished before it, and its CAL flag is CALIBRATED of the same cycle.
+A sample that a reply's station reading completes is formed after that
+reply's decision, so it reaches the next exchange at the earliest.
 
 Settings
 --------
@@ -428,10 +430,11 @@ pipelined with one 32-bit add or one 16 x 16 multiply per stage.
 
 The engine issues at most one job per cycle. Each port has a queue of two
 decided exchanges, which takes the R_p and A0_p of the decision cycle with
-them. Only replies from a front end's reply queue of two become exchanges,
+them. Here the cycle of a decision is the cycle in which it leaves the
+front end on ``m_decision_valid``. Only replies from a front end's reply queue of two become exchanges,
 and a reply takes at least 45 cycles to arrive, so the queue never
-overflows. The engine issues a waiting exchange whenever
-there is one, taking the ports in turn from the one after the port it
+overflows. The engine issues a waiting exchange whenever there is one,
+taking the ports in turn from the one after the port it
 served last, and it issues two exchanges of one port at least 4 cycles
 apart, so that the link rules of the first have been applied before the
 second reaches them. A calibration sample is issued only in a cycle in which
