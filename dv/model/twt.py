@@ -70,12 +70,18 @@ def sort_key(word):
     return (((ns + 512 * ((sec * 101) % 128)) % (1 << 16)) << 16) | frac
 
 
-def bound_passed(bound, generation, key):
-    """The delivery bound {generation, key} has passed the time (generation, key)."""
+def bound_passed(bound, generation, time, reference):
+    """The delivery bound {generation, key} has passed the time word of the
+    given step generation. With equal generations the key alone is ambiguous
+    2^31 fine units apart, so the time of day of the bound's generation
+    (reference) decides first."""
     bound_generation, bound_key = bound >> 32, bound & MASK32
-    if bound_generation == generation:
-        return signed(bound_key - key, 32) > 0
-    return (bound_generation - generation) % 4 in (1, 2)
+    if bound_generation != generation:
+        return (bound_generation - generation) % 4 in (1, 2)
+    ahead = time_difference(reference, time)
+    if ahead <= 0:
+        return False
+    return ahead >= 1 << 31 or signed(bound_key - sort_key(time), 32) > 0
 
 
 def time_bytes(word):
@@ -349,12 +355,12 @@ class Port:
         self.marks.append([time, tod_to_fine(time), generation, False])
 
     # DECISION
-    def decision_due(self, now):
+    def decision_due(self, now, reference):
         if not self.replies:
             return False
         reply = self.replies[0]
-        end_key = (sort_key(reply["t_sof"]) + reply["win_after"] * FINE_PER_NS) & MASK32
-        return bound_passed(now.bound, reply["sof_generation"], end_key)
+        end = time_add(reply["t_sof"], reply["win_after"] * FINE_PER_NS)
+        return bound_passed(now.bound, reply["sof_generation"], end, reference)
 
     def decide(self, now):
         reply = self.replies.pop(0)
@@ -363,7 +369,10 @@ class Port:
         return reply, outcome
 
     def checks(self, now, reply):
+        # R, A0 and CALIBRATED of the decision cycle, before a sample that
+        # this reply's station reading completes
         entry = reply["entry"]
+        in_force = (self.shadow["r"], self.shadow["a0"], self.calibrated)
         self.station_reading(reply)
         t_sof = tod_to_fine(reply["t_sof"])
         start = t_sof - reply["win_before"] * FINE_PER_NS
@@ -391,12 +400,12 @@ class Port:
                 or reply["status"] & 2):
             self.count("STEPPED")
             return "STEPPED"
-        self.exchange(now, reply, entry, inside[0][0])
+        self.exchange(reply, entry, inside[0][0], in_force)
         return "EXCHANGE"
 
-    def exchange(self, now, reply, entry, t4):
-        result = exchange(entry["t1"], reply["t2"], reply["t3"], t4, self.shadow["r"],
-                          self.shadow["a0"])
+    def exchange(self, reply, entry, t4, in_force):
+        r, a0, calibrated = in_force
+        result = exchange(entry["t1"], reply["t2"], reply["t3"], t4, r, a0)
         valid = self.link_up
         memory = self.memory
         if self.link_up:
@@ -411,7 +420,7 @@ class Port:
         self.count("ACCEPTED")
         self.ticks_since_accepted = 0
         flags = int(valid) * FLAG_VALID | int(result["sat"]) * FLAG_SAT
-        flags |= int(self.calibrated) * FLAG_CAL
+        flags |= int(calibrated) * FLAG_CAL
         self.result = {"tag": reply["tag"], "flags": flags, "theta": result["theta"],
                        "d_ms": result["d_ms"], "rtt": result["rtt"], "a": result["a"]}
         self.unit.published.append((self.index, dict(self.result)))
@@ -438,9 +447,9 @@ class Port:
         slot[kind] = value
         if slot["done"] or None in (slot["gm"], slot["gs"], slot["x"]):
             return
+        slot["done"] = True
         if not (self.cal and self.enabled):
             return
-        slot["done"] = True
         x, our_generation, station_generation = slot["x"]
         gm, gm_generation, gm_usable = slot["gm"]
         gs, gs_generation, gs_usable = slot["gs"]
@@ -544,8 +553,7 @@ class Port:
             return self.control
         if offset == REG_STATUS:
             return (int(self.link_up) | int(self.calibrated) << 1 | int(self.sum_phase) << 2
-                    | (self.samples_summed & 0xFF if self.sum_phase else 0) << 8
-                    | self.last_mark_tag << 16)
+                    | (self.samples_summed & 0xFF) << 8 | self.last_mark_tag << 16)
         if offset == REG_IRQ_STATUS:
             return self.irq_status
         if offset == REG_IRQ_ENABLE:
@@ -603,6 +611,8 @@ class TwtModel:
         self.decisions = []
         self.published = []
         self.samples = []
+        self.last = None
+        self.before_change = None
         self.ports = [Port(self, index) for index in range(self.n_fib)]
 
     # INPUTS, ONE CALL PER EVENT
@@ -627,10 +637,16 @@ class TwtModel:
             port.our_reading(tag, value, generation, usable)
 
     def decide(self, now):
-        """Every port whose oldest reply has reached its decision decides."""
+        """Every port whose oldest reply has reached its decision decides.
+        Called in every cycle, because it keeps the time of day of the last
+        cycle before each change of the step generation."""
+        if self.last is not None and self.last[1] != now.step_generation:
+            self.before_change = self.last[0]
+        self.last = (now.time, now.step_generation)
+        reference = now.time if now.bound >> 32 == now.step_generation else self.before_change
         decided = []
         for port in self.ports:
-            if port.enabled and port.decision_due(now):
+            if port.enabled and port.decision_due(now, reference):
                 reply, outcome = port.decide(now)
                 decided.append((port.index, outcome))
         return decided
@@ -641,9 +657,6 @@ class TwtModel:
 
     def link_phase(self):
         return [port.pending.get("phase", port.shadow["phase"]) for port in self.ports]
-
-    def fiber_event_expected(self):
-        return bool(self.irq_events)
 
     # HOST WINDOW
     def split(self, addr):

@@ -7,8 +7,8 @@ from twt_bench import (DECISION_SLACK, RESULT_CYCLES, Station, TwtBench, fine_of
 
 ENABLE, CAL = 1, 2
 ALL_IRQ = 0xF
-FAULT_ROWS = ["phy", "restart", "short", "long", "type", "crc", "queue", "stale", "dup",
-              "no_mark", "multi_mark", "stepped", "early_mark"]
+FAULT_ROWS = ["phy", "restart", "phy_restart", "short", "long", "one_byte", "stray", "type", "crc",
+              "queue", "stale", "dup", "no_mark", "multi_mark", "stepped", "early_mark"]
 RANDOM_FAULTS = [row for row in FAULT_ROWS if row != "queue"] + [
     "hold", "late", "drop", "station_step", "no_reading"]
 
@@ -19,7 +19,7 @@ async def started(dut, **kwargs):
     return bench
 
 
-def enable(bench, ports=None, control=ENABLE, phase_ns=500):
+def enable(bench, ports=None, control=ENABLE, phase_ns=100):
     for port in range(bench.n_fib) if ports is None else ports:
         bench.port_reg(port, twt.REG_IRQ_ENABLE, ALL_IRQ)
         bench.port_reg(port, twt.REG_PHASE, phase_ns)
@@ -30,10 +30,6 @@ def model_counter(bench, port, name):
     return bench.model.ports[port].counters[name]
 
 
-def scenario(condition, text):
-    # A check on the stimulus, read from the model: it fails the test when
-    # the case did not reach what it was written for.
-    assert condition, f"scenario not reached: {text}"
 
 
 async def finish(bench):
@@ -45,7 +41,7 @@ async def finish(bench):
         bench.port_reg(port, twt.REG_A0_HI, label="A0_HI")
     await bench.drain()
     bench.expect()
-    scenario(bench.frames_checked or not any(p.counters["TX_FRAMES"] for p in bench.model.ports),
+    bench.scenario(bench.frames_checked or not any(p.counters["TX_FRAMES"] for p in bench.model.ports),
              "master frames compared")
 
 
@@ -70,6 +66,9 @@ async def registers(dut):
             bench.port_reg(port, offset, label="read back")
         bench.port_reg(port, twt.REG_LINK_TIMEOUT, 0x1FF)
         bench.port_reg(port, twt.REG_LINK_TIMEOUT, label="LINK_TIMEOUT 8 bits")
+        for offset in (twt.REG_STATUS, twt.REG_RESULT_TAG, 0x044, 0x060):
+            bench.port_reg(port, offset, 0xFFFF_FFFF)
+            bench.port_reg(port, offset, label="read-only after a write")
         for offset in (twt.REG_PHASE, twt.REG_TX_DELAY, twt.REG_R, twt.REG_GNSS_BIAS,
                        twt.REG_A0_LO, twt.REG_A0_HI):
             bench.port_reg(port, offset, 0xC000_0000 | (port << 8) | offset)
@@ -80,7 +79,7 @@ async def registers(dut):
         for offset in (twt.REG_PHASE, twt.REG_TX_DELAY, twt.REG_R, twt.REG_GNSS_BIAS,
                        twt.REG_A0_LO, twt.REG_A0_HI):
             bench.port_reg(port, offset, label="shadowed, after the tick")
-        bench.port_reg(port, twt.REG_PHASE, 500)
+        bench.port_reg(port, twt.REG_PHASE, 100)
         bench.port_reg(port, twt.REG_A0_HI, 0)
         bench.port_reg(port, twt.REG_A0_LO, 0)
         bench.port_reg(port, twt.REG_A0_HI, 0)
@@ -98,8 +97,8 @@ async def registers(dut):
         bench.port_reg(port, twt.REG_IRQ_STATUS, 0x5)
     bench.check_counters()
     await bench.drain()
-    scenario(model_counter(bench, 0, "ACCEPTED") >= 2, "exchanges before the clears")
-    await bench.run(900)
+    bench.scenario(model_counter(bench, 0, "ACCEPTED") >= 2, "exchanges before the clears")
+    await bench.run(700)
     await bench.reset(access={"addr": twt.REG_CONTROL, "data": None, "label": "first access",
                               "check": True, "store": None})
     for offset in offsets:
@@ -113,7 +112,7 @@ async def exchanges(dut):
     """Clean exchanges on every port: frames, results, link up, counters."""
     bench = await started(dut, seed=2)
     for port, station in enumerate(bench.stations):
-        bench.stations[port] = Station(bench.rng, d_ms_ns=200 + 50 * port, d_sm_ns=230 + 40 * port,
+        bench.stations[port] = Station(bench.rng, d_ms_ns=80 + 20 * port, d_sm_ns=90 + 20 * port,
                                        theta_ns=-300 + 170 * port)
     for port in range(bench.n_fib):
         bench.port_reg(port, twt.REG_TX_DELAY, 1000 + port)
@@ -122,8 +121,8 @@ async def exchanges(dut):
     for _ in range(8):
         await bench.epochs(1)
     for port in range(bench.n_fib):
-        scenario(bench.model.ports[port].link_up, f"link of port {port} up")
-        scenario(model_counter(bench, port, "ACCEPTED") >= 6, f"exchanges of port {port}")
+        bench.scenario(bench.model.ports[port].link_up, f"link of port {port} up")
+        bench.scenario(model_counter(bench, port, "ACCEPTED") >= 6, f"exchanges of port {port}")
     await finish(bench)
 
 
@@ -131,7 +130,7 @@ async def exchanges(dut):
 async def reply_table(dut):
     """Every row of the reply table on port 0, clean traffic on the others."""
     bench = await started(dut, seed=3)
-    bench.port_reg(0, twt.REG_WIN_BEFORE, 1000)
+    bench.port_reg(0, twt.REG_WIN_BEFORE, 100)
     enable(bench)
     await bench.epochs(3)
     for row in FAULT_ROWS:
@@ -144,26 +143,35 @@ async def reply_table(dut):
         else:
             bench.stations[0].faults[tag & 0xFFFF] = [row]
         await bench.epochs(1)
-        await bench.epochs(1)
         bench.check_counters(0)
     # our own slew
     await bench.next_epoch()
-    bench.at(bench.tick_cycle(400), lambda now: bench.set_slewing(True))
-    bench.at(bench.tick_cycle(2600), lambda now: bench.set_slewing(False))
+    bench.at(bench.tick_cycle(200), lambda now: bench.set_slewing(True))
+    bench.at(bench.tick_cycle(1000), lambda now: bench.set_slewing(False))
     await bench.epochs(1)
     await bench.epochs(1)
     await bench.next_epoch()
     bench.at(bench.tick_cycle(20), lambda now: bench.set_slewing(True))
-    bench.at(bench.tick_cycle(600), lambda now: bench.set_slewing(False))
+    bench.at(bench.tick_cycle(300), lambda now: bench.set_slewing(False))
     await bench.epochs(2)
-    # a receive mark with no reply, and a stale tag from 16 epochs back
-    bench.at(bench.tick_cycle(2400), lambda now: bench.send_record(0, bench.fine(bench.cycle)))
-    await bench.epochs(3)
+    # our step between a mark and its reply
+    await bench.next_epoch()
+    bench.at(bench.tick_cycle(150), lambda now: bench.step_time(fine_of_ns(300)))
+    await bench.epochs(2)
+    # a receive mark with no reply, then five that overflow the mark queue
+    bench.at(bench.tick_cycle(1000), lambda now: bench.send_record(0, bench.fine(bench.cycle)))
+    await bench.epochs(2)
+    for index in range(5):
+        bench.at(bench.cycle + 10 + 4 * index,
+                 lambda now: bench.send_record(0, bench.fine(bench.cycle)))
+    await bench.epochs(2)
     for name in ("RX_PHY", "RX_RESTART", "RX_LENGTH", "RX_TYPE", "RX_CRC", "QUEUE_FULL", "STALE",
                  "DUPLICATE", "NO_MARK", "MULTI_MARK", "STEPPED", "MARK_UNPAIR"):
-        scenario(model_counter(bench, 0, name) >= 1, f"{name} counted")
-    scenario(model_counter(bench, 0, "RX_LENGTH") == 2, "short and long frames")
-    scenario(model_counter(bench, 0, "STEPPED") >= 3, "station flag, slew at decision, slew at mark")
+        bench.scenario(model_counter(bench, 0, name) >= 1, f"{name} counted")
+    bench.scenario(model_counter(bench, 0, "RX_LENGTH") == 3, "short, long and one-byte frames")
+    bench.scenario(model_counter(bench, 0, "RX_PHY") == 2, "a PHY error, also in a cut frame")
+    bench.scenario(model_counter(bench, 0, "STEPPED") >= 4,
+                   "station flag, slew at decision, slew at mark, step in the exchange")
     await finish(bench)
 
 
@@ -182,26 +190,32 @@ async def f1_sum_then_updates(dut):
         station.reading_noise = 3000
     enable(bench, control=ENABLE | CAL | k << 8)
     history = {port: [] for port in range(bench.n_fib)}
-    for _ in range(12):
+    for _ in range(10):
         await bench.epochs(1)
         for port in range(bench.n_fib):
             store = []
             read_a0(bench, port, store)
-            history[port].append(store)
+            formed = sum(1 for index, _ in bench.model.samples if index == port)
+            history[port].append((formed, store))
         await bench.drain()
+    count = 1 << k
     for port in range(bench.n_fib):
         samples = [value for index, value in bench.model.samples if index == port]
-        scenario(len(samples) >= (1 << k) + 4, f"sum phase and updates on port {port}")
-        exact = history[port][-1]
-        a0 = twt.signed(exact[1] << 32 | exact[0], 64)
-        mean = twt.expected_offset(samples, k)
-        updates = len(samples) - (1 << k)
-        assert abs(a0 - mean) <= updates + 1, \
-            f"port {port}: A0 {a0}, float64 recursion {mean:.3f} over {len(samples)} samples"
-        first = twt.sample_mean(samples[:1 << k])
-        scenario(bench.model.ports[port].calibrated, "calibrated")
-        loaded = sum(samples[:1 << k]) >> k
-        assert abs(loaded - first) < 1, f"port {port}: sum phase {loaded}, float64 mean {first}"
+        bench.scenario(len(samples) >= count + 4, f"sum phase and updates on port {port}")
+        bench.scenario(all(abs(value) < twt.SAMPLE_LIMIT for value in samples), "samples in range")
+        checked = 0
+        for formed, store in history[port]:
+            if formed < count:
+                continue
+            a0 = twt.signed(store[1] << 32 | store[0], 64)
+            # A0 as float64 statistics: the mean of the first 2^K samples,
+            # then each update with weight 2^-K. Each floor loses under one unit.
+            expected = twt.expected_offset(samples[:formed], k)
+            updates = formed - count
+            assert abs(a0 - expected) < updates + 1, \
+                f"port {port}: A0 {a0} after {formed} samples, float64 {expected:.3f}"
+            checked += 1
+        bench.scenario(checked >= 4, f"A0 compared after the sum phase and its updates on port {port}")
     await finish(bench)
 
 
@@ -214,14 +228,14 @@ async def f2_reading_ahead(dut):
         station.reading_ahead = 1
         station.reading_noise = 1000
     enable(bench, control=ENABLE | CAL | 1 << 8)
-    await bench.epochs(4)
+    await bench.epochs(3)
     counts = []
-    for _ in range(6):
+    for _ in range(5):
         await bench.epochs(1)
         counts.append(model_counter(bench, 0, "SAMPLES"))
         bench.port_reg(0, twt.COUNTER_OFFSET["SAMPLES"], label="SAMPLES")
     steps = [b - a for a, b in zip(counts, counts[1:])]
-    scenario(steps == [1] * len(steps), f"one sample per epoch, model formed {steps}")
+    bench.scenario(steps == [1] * len(steps), f"one sample per epoch, model formed {steps}")
     await finish(bench)
 
 
@@ -235,7 +249,7 @@ async def f3_steps_and_restart(dut):
     for port in range(bench.n_fib):
         bench.port_reg(port, twt.REG_CAL_GATE, fine_of_ns(50))
     enable(bench, control=ENABLE | CAL | 1 << 8)
-    await bench.epochs(5)
+    await bench.epochs(4)
     before = model_counter(bench, 0, "SAMPLES")
     # our step in acquisition, at the start of an epoch
     await bench.next_epoch()
@@ -249,19 +263,26 @@ async def f3_steps_and_restart(dut):
     bench.at(bench.tick_cycle(20), lambda now: bench.step_time(fine_of_ns(300)))
     await bench.epochs(1)
     bench.reading_usable = None
-    # a station step between its reading and the exchange
+    # a station step between its reading and the exchange, then the station
+    # in acquisition
     for station in bench.stations:
         station.faults[(bench.epoch + 1) & 0xFFFF] = ["station_step"]
-    await bench.epochs(2)
+    await bench.epochs(1)
+    for station in bench.stations:
+        station.usable = False
+    await bench.epochs(1)
+    for station in bench.stations:
+        station.usable = True
+    await bench.epochs(1)
     formed = model_counter(bench, 0, "SAMPLES") - before
-    scenario(formed <= 1, f"steps formed {formed} samples in four epochs")
+    bench.scenario(formed == 1, f"steps formed {formed} samples in five epochs, one clean")
     # sixteen rejections in a row
     for station in bench.stations:
         station.reading_offset = fine_of_ns(200)
-    for _ in range(20):
+    for _ in range(18):
         await bench.epochs(1)
-    scenario(bench.model.ports[0].irq_status & twt.IRQ_CAL_RESTART, "calibration restarted")
-    await bench.epochs(3)
+    bench.scenario(bench.model.ports[0].irq_status & twt.IRQ_CAL_RESTART, "calibration restarted")
+    await bench.epochs(2)
     await finish(bench)
 
 
@@ -277,28 +298,94 @@ async def f4_late_reply(dut):
         station.faults[(first + 1) & 0xFFFF] = ["late"]
     await bench.epochs(1)
     await bench.epochs(1)
-    scenario(not bench.model.ports[0].link_up, "link still down after the late reply")
+    bench.scenario(not bench.model.ports[0].link_up, "link still down after the late reply")
     await bench.epochs(1)
-    scenario(not bench.model.ports[0].link_up, "link still down after the reply after it")
+    bench.scenario(not bench.model.ports[0].link_up, "link still down after the reply after it")
     await bench.epochs(2)
-    scenario(bench.model.ports[0].link_up, "link up on two clean exchanges")
+    bench.scenario(bench.model.ports[0].link_up, "link up on two clean exchanges")
     for station in bench.stations:
         station.faults[(bench.epoch + 1) & 0xFFFF] = ["late"]
     await bench.epochs(3)
-    scenario(model_counter(bench, 0, "OUTLIER") == 1, "one outlier")
-    scenario(bench.model.ports[0].link_up, "link stayed up")
+    bench.scenario(model_counter(bench, 0, "OUTLIER") == 1, "one outlier")
+    bench.scenario(bench.model.ports[0].link_up, "link stayed up")
+    await finish(bench)
+
+
+@cocotb.test()
+async def saturation(dut):
+    """Saturated differences, RTT, DIFF and A, and PROD not formed."""
+    bench = await started(dut, seed=14)
+    second = twt.FINE_PER_NS * 10**9
+    limits = [(40_000 * second, 0), (20_000 * second, 20_000 * second), (0, 0), (0, -3_000 * second)]
+    for port in range(bench.n_fib):
+        bench.stations[port].t2_bias, bench.stations[port].t3_bias = limits[port]
+    bench.port_reg(2, twt.REG_A0_LO, (twt.D_MAX - 5) & twt.MASK32)
+    bench.port_reg(2, twt.REG_A0_HI, (twt.D_MAX - 5) >> 32)
+    bench.port_reg(2 % bench.n_fib, twt.REG_R, (1 << 31) - 1)
+    bench.port_reg(0, twt.REG_RTT_GATE, twt.MASK32)
+    enable(bench, control=ENABLE | CAL)
+    await bench.epochs(4)
+    for port in range(bench.n_fib):
+        bench.scenario(bench.model.ports[port].result["flags"] & twt.FLAG_SAT, f"SAT on port {port}")
+    bench.scenario(model_counter(bench, 0, "SAMPLES") == 0, "no sample from a saturated result")
+    await finish(bench)
+
+
+@cocotb.test()
+async def calibration_controls(dut):
+    """K = 0, CAL cleared in a sum phase, a host A0 during updates and
+    samples out of range."""
+    bench = await started(dut, seed=15)
+    for station in bench.stations:
+        station.reading_noise = 800
+    controls = [ENABLE | CAL, ENABLE | CAL | 3 << 8, ENABLE | CAL | 1 << 8, ENABLE | CAL | 31 << 8]
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_IRQ_ENABLE, ALL_IRQ)
+        bench.port_reg(port, twt.REG_PHASE, 100)
+        bench.port_reg(port, twt.REG_CONTROL, controls[port])
+    await bench.epochs(4)
+    bench.port_reg(1, twt.REG_CONTROL, ENABLE | 3 << 8)
+    if bench.n_fib > 2:
+        bench.stations[3].reading_offset = 1 << 46
+    await bench.epochs(1)
+    bench.port_reg(1, twt.REG_CONTROL, ENABLE | CAL | 2 << 8)
+    await bench.epochs(4)
+    bench.port_reg(0, twt.REG_A0_LO, 12345)
+    bench.port_reg(0, twt.REG_A0_HI, 0)
+    await bench.epochs(3)
+    bench.scenario(bench.model.ports[1].calibrated, "port 1 calibrated after its second sum phase")
+    if bench.n_fib > 2:
+        bench.scenario(model_counter(bench, 3, "CAL_REJECT") >= 2, "samples out of range")
+    await finish(bench)
+
+
+@cocotb.test()
+async def long_window(dut):
+    """WIN_AFTER above 32,768 ns, with the receive mark near the window end."""
+    bench = await started(dut, seed=16, epoch_cycles=17_000)
+    for station in bench.stations:
+        station.turn = fine_of_ns(33_000)
+        station.lead = fine_of_ns(32_900)
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_WIN_AFTER, 33_000)
+    enable(bench)
+    await bench.epochs(3)
+    for port in range(bench.n_fib):
+        bench.scenario(bench.model.ports[port].link_up, f"link of port {port} up")
     await finish(bench)
 
 
 @cocotb.test()
 async def tag_wrap(dut):
     """Tags run past 2^16 with the link up."""
-    bench = await started(dut, seed=8, first_epoch=65529)
+    bench = await started(dut, seed=8, first_epoch=65531, start_sec=(1 << 48) - 1,
+                          start_ns=999_993_000)
     enable(bench, control=ENABLE | CAL)
-    await bench.epochs(12)
-    scenario(bench.epoch > 65536 + 3, "tags wrapped")
-    scenario(bench.model.ports[0].link_up, "link up across the wrap")
-    scenario(model_counter(bench, 0, "OUTLIER") == 0, "no outlier")
+    await bench.epochs(9)
+    bench.scenario(bench.epoch > 65536 + 2, "tags wrapped")
+    bench.scenario(bench.history[-1][0] >> 46 == 0, "seconds wrapped past 2^48")
+    bench.scenario(bench.model.ports[0].link_up, "link up across the wrap")
+    bench.scenario(model_counter(bench, 0, "OUTLIER") == 0, "no outlier")
     await finish(bench)
 
 
@@ -307,14 +394,14 @@ async def interval_change(dut):
     """The mark period changes twice while the link is up."""
     bench = await started(dut, seed=9)
     enable(bench)
-    await bench.epochs(4)
-    bench.epoch_cycles = 4200
-    await bench.epochs(4)
-    bench.epoch_cycles = 3000
-    await bench.epochs(4)
+    await bench.epochs(3)
+    bench.epoch_cycles = 1800
+    await bench.epochs(3)
+    bench.epoch_cycles = 1200
+    await bench.epochs(3)
     for port in range(bench.n_fib):
-        scenario(bench.model.ports[port].link_up, "link up")
-        scenario(model_counter(bench, port, "ACCEPTED") >= 10, "an exchange every epoch")
+        bench.scenario(bench.model.ports[port].link_up, "link up")
+        bench.scenario(model_counter(bench, port, "ACCEPTED") >= 8, "an exchange every epoch")
     await finish(bench)
 
 
@@ -324,27 +411,27 @@ async def disable_and_reset(dut):
     with a register access in the first cycle after reset."""
     bench = await started(dut, seed=10)
     enable(bench, control=ENABLE | CAL | 1 << 8)
-    await bench.epochs(4)
+    await bench.epochs(3)
     await bench.next_epoch()
-    bench.at(bench.tick_cycle(500), lambda now: bench.port_reg(0, twt.REG_CONTROL, CAL | 1 << 8))
+    bench.at(bench.tick_cycle(150), lambda now: bench.port_reg(0, twt.REG_CONTROL, CAL | 1 << 8))
     await bench.epochs(1)
-    scenario(not bench.model.ports[0].link_up, "link down on disable")
+    bench.scenario(not bench.model.ports[0].link_up, "link down on disable")
     await bench.epochs(1)
     bench.port_reg(0, twt.REG_CONTROL, ENABLE | CAL | 1 << 8)
-    await bench.epochs(4)
-    scenario(bench.model.ports[0].link_up, "link up again")
-    await bench.run_until(bench.next_tick + 700)
+    await bench.epochs(3)
+    bench.scenario(bench.model.ports[0].link_up, "link up again")
+    await bench.run_until(bench.next_tick + 300)
     await bench.reset(access={"addr": twt.REG_CONTROL, "data": None, "label": "first access",
                               "check": True, "store": None})
     for port in range(bench.n_fib):
         bench.port_reg(port, twt.REG_STATUS, label="STATUS after reset")
         bench.port_reg(port, twt.REG_RESULT_TAG, label="RESULT_TAG after reset")
     await bench.drain()
-    await bench.run(3000)
+    await bench.run(1500)
     bench.expect()
     enable(bench)
-    await bench.epochs(5)
-    scenario(bench.model.ports[0].link_up, "link up after reset")
+    await bench.epochs(4)
+    bench.scenario(bench.model.ports[0].link_up, "link up after reset")
     await finish(bench)
 
 
@@ -354,15 +441,15 @@ async def link_lost_and_regained(dut):
     bench = await started(dut, seed=11)
     bench.port_reg(1 % bench.n_fib, twt.REG_LINK_TIMEOUT, 2)
     enable(bench)
-    await bench.epochs(4)
+    await bench.epochs(3)
     for station in bench.stations:
         station.silent = True
-    await bench.epochs(6)
-    scenario(not bench.model.ports[0].link_up, "link lost")
+    await bench.epochs(5)
+    bench.scenario(not bench.model.ports[0].link_up, "link lost")
     for station in bench.stations:
         station.silent = False
-    await bench.epochs(4)
-    scenario(bench.model.ports[0].link_up, "link regained")
+    await bench.epochs(3)
+    bench.scenario(bench.model.ports[0].link_up, "link regained")
     await finish(bench)
 
 
@@ -377,16 +464,16 @@ async def same_cycle(dut):
         station.d_sm += port * 3
         bench.stations[port] = station
     enable(bench)
-    for _ in range(5):
+    for _ in range(3):
         await bench.next_epoch()
         start = len(bench.decision_cycles)
         for _ in range(bench.epoch_cycles):
             if len(bench.decision_cycles) > start:
                 break
             await bench.step()
-        scenario(len(bench.decision_cycles) > start, "a decision in the epoch")
+        bench.scenario(len(bench.decision_cycles) > start, "a decision in the epoch")
         cycle, decided = bench.decision_cycles[-1]
-        scenario(len(decided) == bench.n_fib, f"all ports decided in cycle {cycle}: {decided}")
+        bench.scenario(len(decided) == bench.n_fib, f"all ports decided in cycle {cycle}: {decided}")
         await bench.run_until(cycle + RESULT_CYCLES + DECISION_SLACK)
         for port in range(bench.n_fib):
             bench.port_reg(port, twt.REG_RESULT_TAG, label=f"result {port} within 200 cycles")
@@ -403,12 +490,19 @@ async def backpressure(dut):
     for port in range(bench.n_fib):
         bench.tx_ready_rate[port] = 0.3 + 0.2 * port
     enable(bench)
-    await bench.epochs(4)
+    await bench.epochs(3)
     await bench.next_epoch()
-    bench.at(bench.tick_cycle(250), lambda now: bench.tx_hold.__setitem__(0, bench.epoch_cycles))
+    bench.at(bench.tick_cycle(60), lambda now: bench.tx_hold.__setitem__(0, bench.epoch_cycles))
     await bench.epochs(4)
-    scenario(model_counter(bench, 0, "TX_SKIP") == 1, "one exchange skipped")
-    scenario(model_counter(bench, 0, "STALE") == 1, "its reply stale")
+    bench.scenario(model_counter(bench, 0, "TX_SKIP") == 1, "one exchange skipped")
+    bench.scenario(model_counter(bench, 0, "STALE") == 1, "its reply stale")
+    # held past two marks: the second frame is dropped before its first byte
+    sent = model_counter(bench, 0, "TX_FRAMES")
+    await bench.next_epoch()
+    bench.at(bench.tick_cycle(60), lambda now: bench.tx_hold.__setitem__(0, 2 * bench.epoch_cycles))
+    await bench.epochs(4)
+    bench.scenario(model_counter(bench, 0, "TX_SKIP") == 3, "two more exchanges skipped")
+    bench.scenario(model_counter(bench, 0, "TX_FRAMES") == sent + 3, "one frame of four dropped")
     await finish(bench)
 
 
@@ -422,15 +516,19 @@ async def random_traffic(dut, seed):
         station.gaps = True
     for port in range(bench.n_fib):
         bench.tx_ready_rate[port] = rng.choice((1.0, 0.7, 0.4))
-        bench.port_reg(port, twt.REG_WIN_BEFORE, 1000)
+        bench.port_reg(port, twt.REG_WIN_BEFORE, 100)
         bench.port_reg(port, twt.REG_LINK_TIMEOUT, rng.randrange(1, 6))
     enable(bench, control=ENABLE | CAL | 1 << 8)
-    for _ in range(20):
+    disabled = None
+    for _ in range(15):
         for port, station in enumerate(bench.stations):
             if rng.random() < 0.3:
                 station.faults[(bench.epoch + 1) & 0xFFFF] = [rng.choice(faults)]
+        if disabled is not None:
+            bench.port_reg(disabled, twt.REG_CONTROL, ENABLE | CAL | rng.randrange(4) << 8)
+            disabled = None
         port = rng.randrange(bench.n_fib)
-        choice = rng.randrange(5)
+        choice = rng.randrange(9)
         if choice == 0:
             bench.port_reg(port, twt.REG_TX_DELAY, rng.randrange(-5000, 5000) & twt.MASK32)
         elif choice == 1:
@@ -439,6 +537,16 @@ async def random_traffic(dut, seed):
             bench.port_reg(port, twt.REG_GNSS_BIAS, rng.randrange(-50000, 50000) & twt.MASK32)
         elif choice == 3:
             bench.port_reg(port, twt.REG_RTT_GATE, rng.choice((65536, 1 << 20)))
+        elif choice == 4:
+            bench.port_reg(port, twt.REG_CAL_GATE, fine_of_ns(rng.choice((20, 100, 1000))))
+        elif choice == 5:
+            bench.at(bench.next_tick + 200, lambda now: bench.set_slewing(True))
+            bench.at(bench.next_tick + 1000, lambda now: bench.set_slewing(False))
+        elif choice == 6:
+            bench.set_gnss_mode(rng.randrange(3))
+        elif choice == 7:
+            bench.port_reg(port, twt.REG_CONTROL, CAL | 1 << 8)
+            disabled = port
         await bench.epochs(1)
     await finish(bench)
 

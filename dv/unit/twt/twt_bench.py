@@ -18,7 +18,7 @@ ACK_LIMIT = 4
 DECISION_SLACK = 10       # cycles the front end may take to see the bound pass
 RESULT_CYCLES = 200
 MARK_AFTER_TICK = 8       # earliest mark, and where the links are sampled
-QUIET_CYCLES = 700
+QUIET_CYCLES = 450
 
 
 def fine_of_ns(ns):
@@ -28,7 +28,7 @@ def fine_of_ns(ns):
 class Station:
     """End station of one port: delays, offset, turnaround and faults."""
 
-    def __init__(self, rng, d_ms_ns=300, d_sm_ns=310, theta_ns=40, turn_ns=900, lead_ns=200):
+    def __init__(self, rng, d_ms_ns=100, d_sm_ns=110, theta_ns=40, turn_ns=300, lead_ns=150):
         self.rng = rng
         self.d_ms = fine_of_ns(d_ms_ns) + rng.randrange(FINE_PER_NS)
         self.d_sm = fine_of_ns(d_sm_ns) + rng.randrange(FINE_PER_NS)
@@ -45,6 +45,8 @@ class Station:
         self.faults = {}                  # tag: list of faults
         self.gaps = False
         self.held = []
+        self.t2_bias = 0                  # added to the reported t2 and t3 alone
+        self.t3_bias = 0
 
     def reading(self, epoch_tag, our_reading):
         noise = self.rng.randint(-self.reading_noise, self.reading_noise) if self.reading_noise else 0
@@ -52,14 +54,14 @@ class Station:
 
 
 class TwtBench:
-    def __init__(self, dut, seed=1, epoch_cycles=3000, start_sec=1_000, first_epoch=100,
-                 watchdog=2_000_000):
+    def __init__(self, dut, seed=1, epoch_cycles=1200, start_sec=1_000, start_ns=123_456,
+                 first_epoch=100, watchdog=2_000_000):
         self.dut = dut
         self.rng = random.Random(seed)
         self.n_fib = len(dut.mark_valid)
         self.model = twt.TwtModel(self.n_fib)
         self.epoch_cycles = epoch_cycles
-        self.start_fine = start_sec * FINE_PER_SEC + fine_of_ns(123_456)
+        self.start_fine = start_sec * FINE_PER_SEC + fine_of_ns(start_ns)
         self.offset = 0
         self.generation = 0
         self.step_generation = 0
@@ -74,17 +76,16 @@ class TwtBench:
         self.epoch_cycle = None
         self.tick_generation = 0
         self.our_readings = {}
-        self.reading_delay = 1700
+        self.reading_delay = 560
         self.reading_usable = None
         self.stations = [Station(self.rng) for _ in range(self.n_fib)]
         self.tx_frames = [[] for _ in range(self.n_fib)]
         self.tx_ready_rate = [1.0] * self.n_fib
         self.tx_hold = [0] * self.n_fib
-        self.tx_bytes_seen = [0] * self.n_fib
+        self.offer_due = [None] * self.n_fib
         self.mark_times = {}
         self.mark_fields = {"mark_valid": 0, "mark_tag": 0, "mark_generation": 0,
                             "mark_slewing": 0, "mark_time": 0}
-        self.mark_cycles = {}
         self.rx_plan = [deque() for _ in range(self.n_fib)]
         self.records = []
         self.reg_queue = deque()
@@ -142,6 +143,7 @@ class TwtBench:
         await self.reset_cycles(count)
         self.reg_queue.clear()
         self.mark_times.clear()
+        self.offer_due = [None] * self.n_fib
         for frames in self.tx_frames:
             frames.clear()
         if access is not None:
@@ -155,13 +157,13 @@ class TwtBench:
         return -(-(fine - self.start_fine - self.offset) * 3 // THIRDS_PER_CYCLE)
 
     def now(self):
-        word, step_generation = self.history[-1]
+        word, step_generation, _ = self.history[-1]
         bound = self.bound()
         return twt.Now(self.cycle, word, self.generation, self.slewing, self.step_generation,
                        bound, self.gnss_mode)
 
     def bound(self):
-        word, generation = self.history[0]
+        word, generation, _ = self.history[0]
         return generation << 32 | twt.sort_key(word)
 
     def drive(self, name, value):
@@ -170,6 +172,8 @@ class TwtBench:
             getattr(self.dut, name).value = value
 
     def at(self, cycle, action):
+        if cycle <= self.cycle:
+            raise AssertionError(f"stimulus for cycle {cycle} placed in cycle {self.cycle}")
         self.events.setdefault(cycle, []).append(action)
 
     # HOST
@@ -218,6 +222,8 @@ class TwtBench:
             if op["store"] is not None:
                 op["store"].append(got[0])
             self.reg_active = None
+            if op["data"] is not None and op["addr"] & 0xFF in (twt.REG_CONTROL, twt.REG_PHASE):
+                self._check_links()
             return
         if self.cycle - op["cycle"] >= ACK_LIMIT:
             self.error(f"reg {op['addr']:#05x}: no acknowledge within {ACK_LIMIT} cycles")
@@ -230,13 +236,16 @@ class TwtBench:
         dut = self.dut
         fine = self.fine(self.cycle)
         word = fine_to_tod(fine)
-        self.history.append((word, self.step_generation))
+        self.history.append((word, self.step_generation, fine))
         while len(self.history) > BOUND_LAG + 1:
             self.history.popleft()
         dut.tod_time.value = word
         dut.delivery_bound.value = self.bound()
         if self.in_reset:
             self._quiet_inputs()
+            # every edge of this step sampled rst high
+            if int(dut.m_fib_tx_valid.value) or int(dut.fiber_event.value) or int(dut.s_reg_ack.value):
+                self.error("a byte, an event or an acknowledge while rst is high")
             return
         if int(dut.fiber_event.value):
             self.pulses += 1
@@ -300,6 +309,18 @@ class TwtBench:
             self.at(self.cycle + self.reading_delay, self._our_reading)
             self.at(self.next_tick - QUIET_CYCLES, self._epoch_checks)
 
+    def _check_links(self):
+        # PHASE and ENABLE reach link_phase and link_enable at once
+        enable = int(self.dut.link_enable.value)
+        phase = int(self.dut.link_phase.value)
+        for port, model_port in enumerate(self.model.ports):
+            if bool(enable >> port & 1) != model_port.enabled:
+                self.error(f"link_enable[{port}] {enable >> port & 1} after a write")
+            port_phase = (phase >> (30 * port)) & ((1 << 30) - 1)
+            if port_phase != self.model.link_phase()[port]:
+                self.error(f"link_phase[{port}] {port_phase} after a write, "
+                           f"expected {self.model.link_phase()[port]}")
+
     def _links(self, now):
         dut = self.dut
         enable = int(dut.link_enable.value)
@@ -334,9 +355,11 @@ class TwtBench:
                                    ("mark_slewing", 1, int(self.slewing)), ("mark_time", 94, word)):
             mask = ((1 << width) - 1) << (port * width)
             out[name] = (out[name] & ~mask) | (value << (port * width))
+        idle = not self.model.ports[port].frames and not self.tx_frames[port]
         self.model.mark(now, port, tag, self.generation, self.slewing, word)
+        if idle and self.model.ports[port].frames:
+            self.offer_due[port] = self.cycle + 1
         self.mark_times[(port, tag)] = time
-        self.mark_cycles[(port, tag)] = self.cycle
 
     def _our_reading(self, now):
         tag = self.epoch & MASK16
@@ -405,6 +428,11 @@ class TwtBench:
     def _transmit(self):
         dut = self.dut
         valid = int(dut.m_fib_tx_valid.value)
+        for port in range(self.n_fib):
+            if self.offer_due[port] == self.cycle:
+                self.offer_due[port] = None
+                if not valid >> port & 1:
+                    self.error(f"port {port}: no first byte offered in the cycle after the mark")
         ready = 0
         for port in range(self.n_fib):
             if self.tx_hold[port] > 0:
@@ -455,10 +483,10 @@ class TwtBench:
         t4 = t3 - station.theta + station.d_sm + jitter()
         if "late" in faults:
             # the station's mark leaves after the t3 that it reports
-            t4 += fine_of_ns(600)
+            t4 += fine_of_ns(300)
         t_sof = t4 - station.lead
         if "early_mark" in faults:
-            t_sof = t4 + fine_of_ns(self.model.ports[port].settings["win_before"] + 50)
+            t_sof = t4 + fine_of_ns(self.model.ports[port].settings["win_before"] + 10)
         sof_cycle = max(self.cycle_of(t_sof), self.cycle + 2)
         status = int(station.usable) | (2 if "stepped" in faults else 0)
         reading_tag = (tag + station.reading_ahead) & MASK16
@@ -472,7 +500,8 @@ class TwtBench:
         reply_tag = tag
         if "stale" in faults:
             reply_tag = (tag + 5) & MASK16
-        reply = bytearray(twt.reply_frame(status, reply_tag, fine_to_tod(t2), fine_to_tod(t3),
+        reply = bytearray(twt.reply_frame(status, reply_tag, fine_to_tod(t2 + station.t2_bias),
+                                          fine_to_tod(t3 + station.t3_bias),
                                           station.generation, reading_tag, flags,
                                           reading_generation, reading))
         if "type" in faults:
@@ -486,8 +515,14 @@ class TwtBench:
             reply = reply + b"\x00"
         errors = {10} if "phy" in faults else set()
         plan = []
+        if "stray" in faults:
+            plan.append((bytes(reply[:3]), set(), False, False))
+        if "one_byte" in faults:
+            plan.append((bytes(reply[:1]), set(), True))
         if "restart" in faults:
             plan.append((bytes(reply[:12]), set(), False))
+        if "phy_restart" in faults:
+            plan.append((bytes(reply[:12]), {3}, False))
         plan.append((bytes(reply), errors, True))
         if "dup" in faults:
             plan.append((bytes(reply), set(), True))
@@ -506,16 +541,18 @@ class TwtBench:
         queue = self.rx_plan[port]
         if queue:
             cycle = max(cycle, queue[-1][0] + 1)
-        for data, errors, complete in plan:
+        for data, errors, complete, *first in plan:
+            starts = first[0] if first else True
             for index, byte in enumerate(data):
-                queue.append((cycle, byte, index == 0, complete and index == len(data) - 1,
-                              index in errors))
+                queue.append((cycle, byte, starts and index == 0,
+                              complete and index == len(data) - 1, index in errors))
                 cycle += 1 + (self.rng.randrange(3) if gaps and self.rng.random() < 0.2 else 0)
 
     def _record(self, port, time):
+        # The mark arrives in a given cycle. A step before its delivery moves
+        # its time with our time of day.
         cycle = self.cycle_of(time) + RECORD_LATENCY
-        generation = self.step_generation
-        self.records.append([max(cycle, self.cycle + 1), time, port, generation])
+        self.records.append([max(cycle, self.cycle + 1), time, port, self.offset])
         self.records.sort()
 
     def send_record(self, port, time):
@@ -546,13 +583,15 @@ class TwtBench:
         if not self.records or self.records[0][0] > self.cycle:
             self.drive("s_fib_valid", 0)
             return
-        _, time, port, generation = self.records.pop(0)
+        _, time, port, offset = self.records.pop(0)
+        time += self.offset - offset
+        generation = self.step_generation
         word = fine_to_tod(time)
         self.drive("s_fib_valid", 1)
         self.drive("s_fib_port", port)
         self.drive("s_fib_time", word)
         self.drive("s_fib_generation", generation)
-        if tod_to_fine(self.history[0][0]) >= time:
+        if self.history[0][2] >= time:
             self.error(f"record of port {port} delivered after the bound passed it")
         self.model.receive_mark(port, word, generation)
 
@@ -576,6 +615,13 @@ class TwtBench:
         self.drive("gnss_mode", mode)
 
     # CHECKS
+    def scenario(self, condition, text):
+        # A check on the stimulus, read from the model, after every
+        # comparison so far: it fails the test when the case did not reach
+        # what it was written for.
+        self.expect()
+        assert condition, f"scenario not reached: {text}"
+
     def expect(self):
-        assert not self.errors, "\n".join(self.errors[:6])
+        assert not self.errors, "\n".join(self.errors[:30] + [f"{len(self.errors)} mismatches"])
 
