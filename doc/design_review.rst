@@ -6,7 +6,7 @@ it and who worked concrete cases through it. A second review of the plan
 added the cases S1 to S6, and the move of the reorder payload into a RAM was
 reviewed the same way (P1 to P3), as were the reorder insert decided a cycle
 ahead, the change of the reference interval and the whole-block layout (T1
-to T5). Each row gives the failing case, its
+to T5), and the fiber time-transfer ports of release 1.1 (F1 to F5). Each row gives the failing case, its
 severity, the fix that the design carries, and the test or run that covers
 it.
 
@@ -383,3 +383,85 @@ as the units. The same review found the case below.
        whole RTL, in the same target as the layout.
      - ``make pnr-top-small``, ``make pnr-top-large`` (neither proof has
        finished yet, see the known issues)
+
+Fiber time-transfer ports
+-------------------------
+
+The fiber ports of release 1.1 were reviewed against the plan and the
+landed notes of the units they touch, with exchanges, faults and budgets
+worked through by hand. The merge, history age, histogram, loopback and
+latency budgets at 22 channels were recomputed and found sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - The first calibration sample loads A0 and each later one moves it by
+       1/2^K, so the first sample keeps a weight of about 1/e after 2^K
+       samples. At 1 ns rms per end and K = 12, A0 ends about 1 ns rms
+       off, and no K meets the 150 ps target after 2^12 samples.
+     - high
+     - The sum phase adds exactly 2^K samples and loads their mean, and
+       the 1/2^K updates follow.
+     - ``unit-twt`` f1_sum_then_updates; ``unit-twt_cal``
+       sum_phase_and_updates; ``unit-twt_stat``
+       test_asymmetry_calibration
+   * - F2
+     - On a fiber of a few km at 10 us, the reply to exchange n carries the
+       station's reading of epoch n+1, whose exchange is not done yet. A
+       reading that is not kept loses every sample once the phase, the
+       one-way delay and the turnaround reach one interval.
+     - high
+     - Our readings, the station's readings and the exchanges are kept by
+       tag for 16 epochs, and a sample forms when the last of the three
+       parts of an epoch arrives.
+     - ``unit-twt`` f2_reading_ahead; ``top-fiber`` test_exchanges_4km
+   * - F3
+     - In acquisition our reading of epoch k is taken before a 1 us step at
+       tick k, and mark k and t4 come after it. The exchange passes the
+       t1-to-t4 check, and the sample is 2 us off. As a first sample it
+       locks A0 wrong, and the gate then rejects every correct sample.
+     - high
+     - Each end counts a generation of steps and slews and carries it with
+       every reading and exchange. A sample forms only at equal
+       generations at both ends, with the link up and neither end in
+       acquisition or holdover. Sixteen gate rejections in a row restart
+       the calibration.
+     - ``unit-twt`` f3_steps_and_restart; ``unit-twt_cal``
+       gate_and_restart; ``top-fiber`` test_step_of_our_time
+   * - F4
+     - While the link is down, reply n one interval late falls in the
+       window of mark n+1 and finds t1(n) unanswered. Its RTT is one
+       interval long, theta is 5 us off at 10 us, and a first sample
+       loads A0 10 us off.
+     - medium
+     - The link comes up only on two accepted exchanges in a row whose
+       RTTs agree within RTT_GATE. Results while down are flagged invalid
+       and form no sample, and a mark pairs with at most one frame.
+     - ``unit-twt`` f4_late_reply; ``unit-twt_link``
+       late_reply_while_down, late_reply_while_up
+   * - F5
+     - A record leaves the reorder buffer some cycles after the watermark
+       passes it, up to about 95 cycles with a full backlog. A frame that
+       starts 20 ns after its mark with WIN_AFTER = 0 finds no mark, and
+       the exchange and then the mark are dropped with no fault injected.
+     - medium
+     - The capture unit exports a delivery bound, the lower of the
+       watermark and the head's key in the same generation, delayed to the
+       routing output. A reply is decided once the bound has passed
+       T_sof + WIN_AFTER.
+     - ``unit-tsc`` delivery_bound_backlog; ``unit-twt_port``
+       decision_waits_for_bound; ``top-fiber``
+       test_user_burst_before_station_mark
+
+Two low points of the same review are designed in as well. The reorder
+buffer grows to 128 cells and 131 payload slots in the large build (tsc
+notes), and ports with equal phases and fibers decide in the same cycles,
+so the engine takes exchanges ahead of calibration samples (``unit-twt``
+same_cycle, ``unit-twt_engine`` every_port_at_once).
