@@ -64,6 +64,7 @@ rtl/twt/skd_twt.v
 rtl/twt/skd_twt_bound.v
 rtl/twt/skd_twt_cal.v
 rtl/twt/skd_twt_cal_parts.v
+rtl/twt/skd_twt_compress.v
 rtl/twt/skd_twt_crc.v
 rtl/twt/skd_twt_engine.v
 rtl/twt/skd_twt_engine_add.v
@@ -74,6 +75,7 @@ rtl/twt/skd_twt_engine_sample.v
 rtl/twt/skd_twt_link.v
 rtl/twt/skd_twt_markq.v
 rtl/twt/skd_twt_pair.v
+rtl/twt/skd_twt_part_add.v
 rtl/twt/skd_twt_port.v
 rtl/twt/skd_twt_regs.v
 rtl/twt/skd_twt_rx.v

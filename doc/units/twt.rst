@@ -425,8 +425,17 @@ Engine
 
 One engine serves all ports. Exchanges go ahead of calibration samples, and
 the result of every exchange is published within 200 cycles of its pairing
-decision, also when every port decides in the same cycle. The engine is
-pipelined with one 32-bit add or one 16 x 16 multiply per stage.
+decision, also when every port decides in the same cycle.
+
+The engine, the link's RTT compare and the calibration are pipelined for
+the clock at the slow corner. Each wide sum is added in 16-bit parts in one
+stage, and the carries of the parts join in the next, so that no carry chain
+is longer than 18 bits. Three or more terms are first reduced to two rows of
+full adders. PROD is formed as an array of 51 partial products (one for each
+bit of the 48-bit RTT, two for the signs and a constant row with the
+rounding half), reduced in carry-save form over two stages and added in two
+more. The calibration shares one adder of 11-bit parts between its sum,
+difference and update.
 
 The engine issues at most one job per cycle. Each port has a queue of two
 decided exchanges, which takes the R_p and A0_p of the decision cycle with

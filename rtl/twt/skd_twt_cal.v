@@ -117,6 +117,9 @@ module skd_twt_cal (
 
   // One sample at a time is in the engine or in its update.
   reg [3:0] state_reg;
+  reg       low_step_reg;  // the low step of the adder, decoded ahead
+  reg       select_diff_reg;
+  reg       select_add_reg;
 
   assign m_sample_valid = request_valid & (state_reg == STATE_IDLE);
 
@@ -138,7 +141,6 @@ module skd_twt_cal (
   // SAMPLE AND DIFFERENCE
   reg [`SKD_DIFF_W-1:0] sample_reg;
   reg [63:0] sum_reg;
-  reg [32:0] low_reg;
   reg signed [33:0] diff_high_reg;
   reg [31:0] diff_low_reg;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -175,11 +177,17 @@ module skd_twt_cal (
       reject_event <= 1'b0;
       done_event <= 1'b0;
       restart_event <= 1'b0;
+      low_step_reg <= 1'b0;
+      select_diff_reg <= 1'b0;
+      select_add_reg <= 1'b0;
     end else begin
       sampling_reg <= sampling;
       reject_event <= 1'b0;
       done_event <= 1'b0;
       restart_event <= 1'b0;
+      low_step_reg <= 1'b0;
+      select_diff_reg <= 1'b0;
+      select_add_reg <= 1'b0;
 
       // phase
       if (!sampling) begin
@@ -211,8 +219,11 @@ module skd_twt_cal (
               state_reg <= STATE_IDLE;
             end else if (phase_reg == PHASE_SUM) begin
               state_reg <= STATE_SUM_LOW;
+              low_step_reg <= 1'b1;
             end else if (phase_reg == PHASE_UPDATE) begin
               state_reg <= STATE_DIFF_LOW;
+              low_step_reg <= 1'b1;
+              select_diff_reg <= 1'b1;
             end else begin
               state_reg <= STATE_IDLE;
             end
@@ -259,6 +270,8 @@ module skd_twt_cal (
         end
         STATE_STEP: begin
           state_reg <= STATE_ADD_LOW;
+          low_step_reg <= 1'b1;
+          select_add_reg <= 1'b1;
         end
         STATE_ADD_LOW: begin
           state_reg <= STATE_ADD_HIGH;
@@ -271,29 +284,52 @@ module skd_twt_cal (
   end
 
   // DATAPATH
-  // One 32-bit add per cycle: the sum, the difference to A0 and the update
-  // each take a low and a high step.
+  // The sum, the difference to A0 and the update share one adder of 11-bit
+  // parts. The low step adds the parts apart, and the high step joins their
+  // carries, so that no carry chain is longer than 12 bits.
   wire [63:0] load_value = $signed(sum_reg) >>> k_reg;
+
+  wire [63:0] operand_a = select_diff_reg ? sample_reg : (select_add_reg ? a0 : sum_reg);
+  wire [63:0] operand_b = select_diff_reg ? ~a0 : (select_add_reg ? step_reg[63:0] : sample_reg);
+
+  localparam PART_W = 11;
+  localparam PARTS = 6;
+
+  wire [PARTS*PART_W-1:0] wide_a = {{2{operand_a[63]}}, operand_a};
+  wire [PARTS*PART_W-1:0] wide_b = {{2{operand_b[63]}}, operand_b};
+
+  reg [PART_W:0] part_reg[0:PARTS-1];
+
+  integer i;
+  always @(posedge clk) begin
+    if (low_step_reg) begin
+      for (i = 0; i < PARTS; i = i + 1) begin
+        part_reg[i] <= {1'b0, wide_a[i*PART_W+:PART_W]} + {1'b0, wide_b[i*PART_W+:PART_W]} +
+            {{PART_W{1'b0}}, (i == 0) ? select_diff_reg : 1'b0};
+      end
+    end
+  end
+
+  reg [       PARTS-1:0] carry;
+  reg [PARTS*PART_W-1:0] joined;
+
+  always @(*) begin
+    carry[0] = 1'b0;
+    for (i = 1; i < PARTS; i = i + 1) begin
+      carry[i] = part_reg[i-1][PART_W] | ((&part_reg[i-1][PART_W-1:0]) & carry[i-1]);
+    end
+    for (i = 0; i < PARTS; i = i + 1) begin
+      joined[i*PART_W+:PART_W] = part_reg[i][PART_W-1:0] + {{(PART_W - 1) {1'b0}}, carry[i]};
+    end
+  end
 
   always @(posedge clk) begin
     if (state_reg == STATE_ENGINE) begin
       sample_reg <= s_sample_value;
     end
-    case (state_reg)
-      STATE_SUM_LOW:  low_reg <= {1'b0, sum_reg[31:0]} + {1'b0, sample_reg[31:0]};
-      STATE_DIFF_LOW: low_reg <= {1'b0, sample_reg[31:0]} - {1'b0, a0[31:0]};
-      STATE_ADD_LOW:  low_reg <= {1'b0, a0[31:0]} + {1'b0, step_reg[31:0]};
-      default:        low_reg <= low_reg;
-    endcase
     if (state_reg == STATE_DIFF_HIGH) begin
-      diff_high_reg <= $signed(
-          {{2{sample_reg[63]}}, sample_reg[63:32]}
-      ) - $signed(
-          {{2{a0[63]}}, a0[63:32]}
-      ) - $signed(
-          {33'd0, low_reg[32]}
-      );
-      diff_low_reg <= low_reg[31:0];
+      diff_high_reg <= joined[65:32];
+      diff_low_reg  <= joined[31:0];
     end
     if (state_reg == STATE_STEP) begin
       step_reg <= $signed(diff_exact) >>> k_reg;
@@ -304,7 +340,7 @@ module skd_twt_cal (
     if (rst || start || restart) begin
       sum_reg <= 64'd0;
     end else if (state_reg == STATE_SUM_HIGH && phase_reg == PHASE_SUM) begin
-      sum_reg <= {sum_reg[63:32] + sample_reg[63:32] + {31'd0, low_reg[32]}, low_reg[31:0]};
+      sum_reg <= joined[63:0];
     end
   end
 
@@ -318,7 +354,7 @@ module skd_twt_cal (
     end else if (host_apply) begin
       a0 <= a0_load_value;
     end else if (state_reg == STATE_ADD_HIGH && phase_reg == PHASE_UPDATE && sampling) begin
-      a0 <= {a0[63:32] + step_reg[63:32] + {31'd0, low_reg[32]}, low_reg[31:0]};
+      a0 <= joined[63:0];
     end
   end
 

@@ -15,43 +15,29 @@ module skd_twt_engine_add #(
   localparam signed [33:0] D_MAX_HIGH = 34'sh01DCD6500;
   localparam [63:0] D_MAX = 64'h1DCD6500_00000000;
 
-  // LOW WORD
-  reg [32:0] low_reg;
-  reg [31:0] high_a_reg;
-  reg [31:0] high_b_reg;
+  // EXACT SUM
+  wire [65:0] a_wide = {{2{a[63]}}, a};
+  wire [65:0] b_wide = {{2{b[63]}}, b};
+  wire [65:0] exact_sum;
 
-  always @(posedge clk) begin
-    if (SUBTRACT) begin
-      low_reg <= {1'b0, a[31:0]} - {1'b0, b[31:0]};
-    end else begin
-      low_reg <= {1'b0, a[31:0]} + {1'b0, b[31:0]};
-    end
-    high_a_reg <= a[63:32];
-    high_b_reg <= b[63:32];
-  end
+  skd_twt_part_add #(
+      .WIDTH(66)
+  ) u_sum (
+      .clk     (clk),
+      .a       (a_wide),
+      .b       (SUBTRACT ? ~b_wide : b_wide),
+      .carry_in(SUBTRACT != 0),
+      .sum     (exact_sum)
+  );
 
-  // HIGH WORD
-  wire signed [33:0] high_a = $signed({{2{high_a_reg[31]}}, high_a_reg});
-  wire signed [33:0] high_b = $signed({{2{high_b_reg[31]}}, high_b_reg});
-  wire signed [33:0] carry = $signed({33'd0, low_reg[32]});
+  wire signed [33:0] high_word = $signed(exact_sum[65:32]);
+  wire [31:0] low_word = exact_sum[31:0];
 
-  reg signed  [33:0] high_reg;
-  reg         [31:0] low_word_reg;
-
-  always @(posedge clk) begin
-    if (SUBTRACT) begin
-      high_reg <= high_a - high_b - carry;
-    end else begin
-      high_reg <= high_a + high_b + carry;
-    end
-    low_word_reg <= low_reg[31:0];
-  end
-
-  assign exact = {high_reg[32:0], low_word_reg};
+  assign exact = {high_word[32:0], low_word};
 
   // SATURATION
-  wire above = (high_reg > D_MAX_HIGH) || ((high_reg == D_MAX_HIGH) && (low_word_reg != 32'd0));
-  wire below = (high_reg < -D_MAX_HIGH);
+  wire above = (high_word > D_MAX_HIGH) || ((high_word == D_MAX_HIGH) && (low_word != 32'd0));
+  wire below = (high_word < -D_MAX_HIGH);
 
   always @(posedge clk) begin
     if (above) begin
@@ -61,7 +47,7 @@ module skd_twt_engine_add #(
       sum <= -D_MAX;
       saturated <= 1'b1;
     end else begin
-      sum <= {high_reg[31:0], low_word_reg};
+      sum <= {high_word[31:0], low_word};
       saturated <= 1'b0;
     end
   end

@@ -11,84 +11,64 @@ module skd_twt_engine_sample (
     output reg                    out_of_range
 );
 
-  // OFFSET, LOW WORD
-  wire       [31:0] bias_high = {32{bias[31]}};
+  localparam OFFSET_W = 66;  // g_s - g_m - bias
+  localparam SAMPLE_W = 68;  // the offset doubled and taken from X
 
-  reg signed [34:0] offset_low_reg;
-  reg        [31:0] station_high_reg;
-  reg        [31:0] ours_high_reg;
-  reg        [31:0] bias_high_reg;
-  reg        [63:0] exchange_1_reg;
+  // OFFSET
+  // The two subtrahends are complemented, and their two ones enter as the
+  // free bit 0 of the carry row and as the carry-in.
+  wire [OFFSET_W-1:0] station_wide = {{2{station[63]}}, station};
+  wire [OFFSET_W-1:0] ours_negated = ~{{2{ours[63]}}, ours};
+  wire [OFFSET_W-1:0] bias_negated = ~{{34{bias[31]}}, bias};
+  wire [OFFSET_W-1:0] offset_sum = station_wide ^ ours_negated ^ bias_negated;
+  wire [OFFSET_W-1:0] offset_carry = {
+    (station_wide[OFFSET_W-2:0] & ours_negated[OFFSET_W-2:0]) |
+        (station_wide[OFFSET_W-2:0] & bias_negated[OFFSET_W-2:0]) |
+        (ours_negated[OFFSET_W-2:0] & bias_negated[OFFSET_W-2:0]),
+    1'b1
+  };
+  wire [OFFSET_W-1:0] offset;
+
+  skd_twt_part_add #(
+      .WIDTH(OFFSET_W)
+  ) u_offset (
+      .clk     (clk),
+      .a       (offset_sum),
+      .b       (offset_carry),
+      .carry_in(1'b1),
+      .sum     (offset)
+  );
+
+  reg [63:0] exchange_1_reg;
+  reg [63:0] exchange_2_reg;
 
   always @(posedge clk) begin
-    offset_low_reg <= $signed(
-        {3'b000, station[31:0]}
-    ) - $signed(
-        {3'b000, ours[31:0]}
-    ) - $signed(
-        {3'b000, bias}
-    );
-    station_high_reg <= station[63:32];
-    ours_high_reg <= ours[63:32];
-    bias_high_reg <= bias_high;
     exchange_1_reg <= exchange;
-  end
-
-  // OFFSET, HIGH WORD
-  // g_s - g_m - bias needs 66 bits.
-  reg signed [33:0] offset_high_reg;
-  reg        [31:0] offset_word_reg;
-  reg        [63:0] exchange_2_reg;
-
-  always @(posedge clk) begin
-    offset_high_reg <= $signed(
-        {{2{station_high_reg[31]}}, station_high_reg}
-    ) - $signed(
-        {{2{ours_high_reg[31]}}, ours_high_reg}
-    ) - $signed(
-        {{2{bias_high_reg[31]}}, bias_high_reg}
-    ) + $signed(
-        {{31{offset_low_reg[34]}}, offset_low_reg[34:32]}
-    );
-    offset_word_reg <= offset_low_reg[31:0];
     exchange_2_reg <= exchange_1_reg;
   end
 
-  // SAMPLE, LOW WORD
-  // The offset is doubled by a shift, so the sample needs 68 bits.
-  wire       [65:0] offset = {offset_high_reg, offset_word_reg};
-  wire       [66:0] twice = {offset, 1'b0};
+  // SAMPLE
+  wire [SAMPLE_W-1:0] exchange_wide = {{4{exchange_2_reg[63]}}, exchange_2_reg};
+  wire [SAMPLE_W-1:0] twice_negated = ~{offset[OFFSET_W-1], offset, 1'b0};
+  wire [SAMPLE_W-1:0] exact;
 
-  reg        [32:0] sample_low_reg;
-  reg signed [35:0] twice_high_reg;
-  reg        [31:0] exchange_high_reg;
-
-  always @(posedge clk) begin
-    sample_low_reg <= {1'b0, exchange_2_reg[31:0]} - {1'b0, twice[31:0]};
-    twice_high_reg <= $signed({twice[66], twice[66:32]});
-    exchange_high_reg <= exchange_2_reg[63:32];
-  end
-
-  // SAMPLE, HIGH WORD
-  reg signed [35:0] sample_high_reg;
-  reg        [31:0] sample_word_reg;
-
-  always @(posedge clk) begin
-    sample_high_reg <= $signed(
-        {{4{exchange_high_reg[31]}}, exchange_high_reg}
-    ) - twice_high_reg - $signed(
-        {35'd0, sample_low_reg[32]}
-    );
-    sample_word_reg <= sample_low_reg[31:0];
-  end
+  skd_twt_part_add #(
+      .WIDTH(SAMPLE_W)
+  ) u_sample (
+      .clk     (clk),
+      .a       (exchange_wide),
+      .b       (twice_negated),
+      .carry_in(1'b1),
+      .sum     (exact)
+  );
 
   // RANGE
   // A sample is in range when its magnitude is below 2^47.
-  wire [20:0] top = {sample_high_reg[35:15]};
-  wire in_range = (top == 21'd0) || ((top == {21{1'b1}}) && ({sample_high_reg[14:0], sample_word_reg} != 47'd0));
+  wire [20:0] top = exact[SAMPLE_W-1:47];
+  wire in_range = (top == 21'd0) || ((top == {21{1'b1}}) && (exact[46:0] != 47'd0));
 
   always @(posedge clk) begin
-    sample <= {sample_high_reg[31:0], sample_word_reg};
+    sample <= exact[63:0];
     out_of_range <= ~in_range;
   end
 

@@ -56,34 +56,31 @@ module skd_twt_link (
 
   // RTT DIFFERENCE TO THE LAST ACCEPTED EXCHANGE
   reg [`SKD_DIFF_W-1:0] last_rtt_reg;
-  reg [32:0] rtt_low_reg;
-  reg [31:0] rtt_high_reg;
-  reg [31:0] last_high_reg;
-  reg signed [33:0] rtt_diff_high_reg;
-  reg [31:0] rtt_diff_low_reg;
+  wire [65:0] rtt_diff;
+  wire signed [33:0] rtt_diff_high = $signed(rtt_diff[65:32]);
+  wire [31:0] rtt_diff_low = rtt_diff[31:0];
   reg within_reg;
 
-  wire rtt_diff_negative = rtt_diff_high_reg[33];
+  skd_twt_part_add #(
+      .WIDTH(66)
+  ) u_rtt_diff (
+      .clk     (clk),
+      .a       ({{2{s_check_rtt[63]}}, s_check_rtt}),
+      .b       (~{{2{last_rtt_reg[63]}}, last_rtt_reg}),
+      .carry_in(1'b1),
+      .sum     (rtt_diff)
+  );
+
+  wire rtt_diff_negative = rtt_diff_high[33];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [32:0] negative_margin = {1'b0, rtt_diff_low_reg} + {1'b0, rtt_gate};  // only its carry
+  wire [32:0] negative_margin = {1'b0, rtt_diff_low} + {1'b0, rtt_gate};  // only its carry
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    rtt_low_reg <= {1'b0, s_check_rtt[31:0]} - {1'b0, last_rtt_reg[31:0]};
-    rtt_high_reg <= s_check_rtt[63:32];
-    last_high_reg <= last_rtt_reg[63:32];
-    rtt_diff_high_reg <= $signed(
-        {{2{rtt_high_reg[31]}}, rtt_high_reg}
-    ) - $signed(
-        {{2{last_high_reg[31]}}, last_high_reg}
-    ) - $signed(
-        {33'd0, rtt_low_reg[32]}
-    );
-    rtt_diff_low_reg <= rtt_low_reg[31:0];
     if (rtt_diff_negative) begin
-      within_reg <= (rtt_diff_high_reg == -34'sd1) && negative_margin[32];
+      within_reg <= (rtt_diff_high == -34'sd1) && negative_margin[32];
     end else begin
-      within_reg <= (rtt_diff_high_reg == 34'sd0) && (rtt_diff_low_reg <= rtt_gate);
+      within_reg <= (rtt_diff_high == 34'sd0) && (rtt_diff_low <= rtt_gate);
     end
   end
 
