@@ -572,3 +572,45 @@ event_tx_frame to event_stepped out 1     one pulse per counted event (TX_FRAMES
 event_mark_unpaired             out 3     receive marks dropped unpaired in this cycle
 last_mark_tag                   out 16    tag of the last mark
 =============================== === ===== ===============================================
+
+Storage
+-------
+
+Every table of the unit is held in flip-flops. We looked at each table for a
+RAM behind the project's 1R1W wrapper, which builds a table from macros only
+above 4,096 bits:
+
+============================= ======== ============ ========== =================================
+table                         per      entries      bits       access
+============================= ======== ============ ========== =================================
+outstanding table             port     16 x 117     1,872      read by a check, written by a
+                                                               mark and two flag writes in the
+                                                               same cycle
+reply queue                   port     2 x 735      1,470      two slots, both read every cycle
+receive-mark queue            port     4 x 96       384        all four compared every cycle
+calibration slots             port     16 x 242     3,872      read, merged and written by each
+                                                               part
+calibration part queue        port     8 x 99       792        up to three writes in a cycle
+sample requests               port     4 x 224      896        FIFO to the engine
+exchange queue of the engine  port     2 x 505      1,010      FIFO of two decided exchanges
+============================= ======== ============ ========== =================================
+
+No table qualifies, for these reasons:
+
+- The ports write and read their tables in the same cycles: marks of equal
+  phase arrive together, and every reply is checked in the cycle after its
+  last byte. One table for all ports, 4 x 16 entries, would need four writes
+  and four reads in a cycle, so each port keeps its own.
+- Each table of a port is smaller than 4,096 bits, so the wrapper would build
+  it from flip-flops in any case. The largest is the calibration slot table
+  (16 x 242 bits).
+- The calibration slots are read, merged with the new part and written back,
+  and two parts of one tag can follow each other in consecutive cycles. With
+  the read latency of the wrapper the second part would read the slot before
+  the first part's write, so a RAM would need a bypass or a stall.
+- The reply checks read the outstanding table in the cycle after the last
+  byte. A RAM read would move them one cycle later than the cycle counts of
+  the front end above.
+
+The tag field of the outstanding table and of the calibration slots holds
+bits 15:4 only, because the entry's index is bits 3:0 of its tag.

@@ -138,7 +138,7 @@ module skd_twt_cal_parts (
       queue_reg[read_ptr_reg];
 
   // SLOTS
-  reg [TAG_W-1:0] slot_tag_reg[0:SLOTS-1];
+  reg [TAG_W-1:4] slot_tag_reg[0:SLOTS-1];  // the slot's index holds bits 3:0
   reg [SLOTS-1:0] closed_reg;
   reg [SLOTS-1:0] exchange_valid_reg;
   reg [SLOTS-1:0] station_valid_reg;
@@ -154,7 +154,7 @@ module skd_twt_cal_parts (
   reg [GEN_W-1:0] reading_generation_reg[0:SLOTS-1];
 
   wire [3:0] slot = head_tag[3:0];
-  wire same_tag = (slot_tag_reg[slot] == head_tag);
+  wire same_tag = (slot_tag_reg[slot] == head_tag[TAG_W-1:4]);
   wire ignore = same_tag & closed_reg[slot];
   wire is_exchange = (head_kind == KIND_EXCHANGE);
   wire is_station = (head_kind == KIND_STATION);
@@ -196,7 +196,7 @@ module skd_twt_cal_parts (
 
   always @(posedge clk) begin
     if (queue_pop && !ignore) begin
-      slot_tag_reg[slot] <= head_tag;
+      slot_tag_reg[slot] <= head_tag[TAG_W-1:4];
       if (is_exchange) begin
         exchange_x_reg[slot] <= head_value;
         exchange_generation_reg[slot] <= head_generation;

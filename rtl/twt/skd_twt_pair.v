@@ -88,7 +88,7 @@ module skd_twt_pair (
   // OUTSTANDING TABLE
   reg [ENTRIES-1:0] entry_valid_reg;
   reg [ENTRIES-1:0] entry_answered_reg;
-  reg [`SKD_TAG_W-1:0] entry_tag_reg[0:ENTRIES-1];
+  reg [`SKD_TAG_W-1:4] entry_tag_reg[0:ENTRIES-1];  // the entry's index holds bits 3:0
   reg [`SKD_TIME_W-1:0] entry_t1_reg[0:ENTRIES-1];
   reg [`SKD_GEN_W-1:0] entry_gen_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] entry_slew_reg;
@@ -120,7 +120,7 @@ module skd_twt_pair (
   wire frame_ok = ~(fail_phy | fail_length | fail_type | fail_crc);
   wire queue_full = &slot_valid_reg;
   wire [3:0] index = reply_tag[3:0];
-  wire stale = ~entry_valid_reg[index] | (entry_tag_reg[index] != reply_tag);
+  wire stale = ~entry_valid_reg[index] | (entry_tag_reg[index] != reply_tag[`SKD_TAG_W-1:4]);
   wire duplicate = entry_answered_reg[index];
   wire admitted = check & frame_ok & ~queue_full;
   wire enqueue = admitted & ~stale & ~duplicate;
@@ -219,7 +219,7 @@ module skd_twt_pair (
       end
     end
     if (table_write) begin
-      entry_tag_reg[table_tag[3:0]]  <= table_tag;
+      entry_tag_reg[table_tag[3:0]]  <= table_tag[`SKD_TAG_W-1:4];
       entry_t1_reg[table_tag[3:0]]   <= table_t1;
       entry_gen_reg[table_tag[3:0]]  <= table_generation;
       entry_slew_reg[table_tag[3:0]] <= table_slewing;
