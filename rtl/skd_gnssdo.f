@@ -73,15 +73,16 @@ rtl/twt/skd_twt_engine_diff.v
 rtl/twt/skd_twt_engine_mul.v
 rtl/twt/skd_twt_engine_sample.v
 rtl/twt/skd_twt_link.v
-rtl/twt/skd_twt_markq.v
+rtl/twt/skd_twt_mark_queue.v
 rtl/twt/skd_twt_pair.v
 rtl/twt/skd_twt_part_add.v
 rtl/twt/skd_twt_port.v
 rtl/twt/skd_twt_regs.v
 rtl/twt/skd_twt_rx.v
-rtl/twt/skd_twt_tadd.v
-rtl/twt/skd_twt_tcmp.v
+rtl/twt/skd_twt_time_add.v
+rtl/twt/skd_twt_time_compare.v
 rtl/twt/skd_twt_tx.v
+rtl/twt/skd_twt_unpaired_counter.v
 rtl/csr/skd_csr.v
 rtl/csr/skd_csr_axil.v
 rtl/csr/skd_csr_stream.v

@@ -37,12 +37,12 @@ bind skd_twt_port skd_twt_port_checker u_skd_twt_port_checker (
     .junk               (u_pair.junk),
     .window_count       (u_pair.window_count),
     .window_marks       (u_pair.window_marks),
-    .mark_slots         (u_pair.u_markq.valid_reg),
-    .mark_write         (u_pair.u_markq.write_slot),
-    .mark_arrive        (u_pair.u_markq.arrive),
-    .bound_gen          (u_pair.bound_gen_reg),
+    .mark_slots         (u_pair.u_mark_queue.valid_reg),
+    .mark_write         (u_pair.u_mark_queue.write_slot),
+    .mark_arrive        (u_pair.u_mark_queue.arrive),
+    .bound_generation          (u_pair.bound_generation_reg),
     .bound_key          (u_pair.bound_key_reg),
-    .now_gen            (u_pair.now_gen_reg),
+    .now_generation            (u_pair.now_generation_reg),
     .now_time           (u_pair.now_time_reg),
     .last_time          (u_pair.last_time_reg)
 );

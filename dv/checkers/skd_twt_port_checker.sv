@@ -34,9 +34,9 @@ module skd_twt_port_checker (
     input logic [ 3:0] mark_write,
     input logic        mark_arrive,
     // Registered bound inputs
-    input logic [ 1:0] bound_gen,
+    input logic [ 1:0] bound_generation,
     input logic [31:0] bound_key,
-    input logic [ 1:0] now_gen,
+    input logic [ 1:0] now_generation,
     input logic [93:0] now_time,
     input logic [93:0] last_time
 );
@@ -121,9 +121,9 @@ module skd_twt_port_checker (
 
   a_bound_generation :
   assert property (@(posedge clk) disable iff (rst)
-      reply_slots != 2'b00 |-> now_gen == bound_gen || now_gen == bound_gen + 2'd1);
+      reply_slots != 2'b00 |-> now_generation == bound_generation || now_generation == bound_generation + 2'd1);
   a_bound_lag :
   assert property (@(posedge clk) disable iff (rst)
-      reply_slots != 2'b00 |-> ((now_gen == bound_gen) ? lag_now[31] : lag_last[31]) == 1'b0);
+      reply_slots != 2'b00 |-> ((now_generation == bound_generation) ? lag_now[31] : lag_last[31]) == 1'b0);
 
 endmodule

@@ -1,6 +1,4 @@
-// Reply checks and pairing of one fiber port: the outstanding table, the
-// reply queue (2 replies), the delivery-bound watch of each queued reply,
-// the receive-mark queue and the pairing decision.
+// Reply checks and pairing of one fiber port.
 `include "skd_defines.vh"
 
 module skd_twt_pair (
@@ -8,7 +6,7 @@ module skd_twt_pair (
     input wire rst,
     input wire enable,
 
-    // Outstanding table writes from the framer
+    // OUTSTANDING TABLE WRITES
     input wire                   table_write,
     input wire [ `SKD_TAG_W-1:0] table_tag,
     input wire [`SKD_TIME_W-1:0] table_t1,
@@ -17,28 +15,28 @@ module skd_twt_pair (
     input wire                   table_skip,
     input wire [            3:0] table_skip_index,
 
-    // The reply checked in this cycle
-    input wire                        check_valid,
-    input wire                        fail_phy,
-    input wire                        fail_length,
-    input wire                        fail_type,
-    input wire                        fail_crc,
-    input wire [    `SKD_BYTE_W-1:0]  reply_status,
-    input wire [     `SKD_TAG_W-1:0]  reply_tag,
-    input wire [    `SKD_TIME_W-1:0]  reply_t2,
-    input wire [    `SKD_TIME_W-1:0]  reply_t3,
-    input wire [     `SKD_GEN_W-1:0]  reply_generation,
-    input wire [     `SKD_TAG_W-1:0]  reply_reading_tag,
-    input wire [    `SKD_BYTE_W-1:0]  reply_reading_flags,
-    input wire [     `SKD_GEN_W-1:0]  reply_reading_generation,
-    input wire [    `SKD_DIFF_W-1:0]  reply_reading_value,
-    input wire [`SKD_STEP_GEN_W-1:0]  reply_sof_generation,
-    input wire [    `SKD_TIME_W-1:0]  window_start,
-    input wire [    `SKD_TIME_W-1:0]  window_end,
-    input wire [    `SKD_TIME_W-1:0]  window_far,
-    input wire [               31:0]  window_end_key,
+    // CHECKED REPLY
+    input wire                       check_valid,
+    input wire                       fail_phy,
+    input wire                       fail_length,
+    input wire                       fail_type,
+    input wire                       fail_crc,
+    input wire [    `SKD_BYTE_W-1:0] reply_status,
+    input wire [     `SKD_TAG_W-1:0] reply_tag,
+    input wire [    `SKD_TIME_W-1:0] reply_t2,
+    input wire [    `SKD_TIME_W-1:0] reply_t3,
+    input wire [     `SKD_GEN_W-1:0] reply_generation,
+    input wire [     `SKD_TAG_W-1:0] reply_reading_tag,
+    input wire [    `SKD_BYTE_W-1:0] reply_reading_flags,
+    input wire [     `SKD_GEN_W-1:0] reply_reading_generation,
+    input wire [    `SKD_DIFF_W-1:0] reply_reading_value,
+    input wire [`SKD_STEP_GEN_W-1:0] reply_sof_generation,
+    input wire [    `SKD_TIME_W-1:0] window_start,
+    input wire [    `SKD_TIME_W-1:0] window_end,
+    input wire [    `SKD_TIME_W-1:0] window_far,
+    input wire [               31:0] window_end_key,
 
-    // Time and bound
+    // TIME AND BOUND
     input wire [    `SKD_TIME_W-1:0] tod_time,
     input wire [     `SKD_GEN_W-1:0] tod_generation,
     input wire                       tod_slewing,
@@ -46,12 +44,12 @@ module skd_twt_pair (
     input wire [`SKD_STEP_GEN_W-1:0] step_generation,
     input wire [   `SKD_BOUND_W-1:0] delivery_bound,
 
-    // Receive marks
-    input wire                        s_mark_valid,
-    input wire [    `SKD_TIME_W-1:0]  s_mark_time,
-    input wire [`SKD_STEP_GEN_W-1:0]  s_mark_generation,
+    // RECEIVE MARKS
+    input wire                       s_mark_valid,
+    input wire [    `SKD_TIME_W-1:0] s_mark_time,
+    input wire [`SKD_STEP_GEN_W-1:0] s_mark_generation,
 
-    // Decisions
+    // DECISIONS
     output wire                   m_decision_valid,
     output wire                   m_decision_exchange,
     output wire [ `SKD_TAG_W-1:0] m_decision_tag,
@@ -67,7 +65,7 @@ module skd_twt_pair (
     output wire [ `SKD_GEN_W-1:0] m_decision_reading_generation,
     output wire [`SKD_DIFF_W-1:0] m_decision_reading_value,
 
-    // Counts of the checks of the previous cycle and of its decision
+    // COUNTED EVENTS
     output wire       event_rx_frame,
     output wire       event_rx_crc,
     output wire       event_rx_length,
@@ -90,32 +88,32 @@ module skd_twt_pair (
   reg [ENTRIES-1:0] entry_answered_reg;
   reg [`SKD_TAG_W-1:4] entry_tag_reg[0:ENTRIES-1];  // the entry's index holds bits 3:0
   reg [`SKD_TIME_W-1:0] entry_t1_reg[0:ENTRIES-1];
-  reg [`SKD_GEN_W-1:0] entry_gen_reg[0:ENTRIES-1];
-  reg [ENTRIES-1:0] entry_slew_reg;
+  reg [`SKD_GEN_W-1:0] entry_generation_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] entry_slewing_reg;
 
-  // REPLY QUEUE: two slots, the head at head_reg
+  // REPLY QUEUE
   reg [1:0] slot_valid_reg;
   reg head_reg;
   reg [1:0] head_age_reg;  // edges since the head changed, held at 2
-  reg [`SKD_TAG_W-1:0] q_tag[0:1];
-  reg [`SKD_STEP_GEN_W-1:0] q_sof_gen[0:1];
-  reg [`SKD_TIME_W-1:0] q_start[0:1];
-  reg [`SKD_TIME_W-1:0] q_end[0:1];
-  reg [`SKD_TIME_W-1:0] q_far[0:1];
-  reg [31:0] q_end_key[0:1];
-  reg [`SKD_TIME_W-1:0] q_t1[0:1];
-  reg [`SKD_GEN_W-1:0] q_gen[0:1];
-  reg [1:0] q_slew;
-  reg [`SKD_BYTE_W-1:0] q_status[0:1];
-  reg [`SKD_TIME_W-1:0] q_t2[0:1];
-  reg [`SKD_TIME_W-1:0] q_t3[0:1];
-  reg [`SKD_GEN_W-1:0] q_sgen[0:1];
-  reg [`SKD_TAG_W-1:0] q_rtag[0:1];
-  reg [`SKD_BYTE_W-1:0] q_rflags[0:1];
-  reg [`SKD_GEN_W-1:0] q_rgen[0:1];
-  reg [`SKD_DIFF_W-1:0] q_gs[0:1];
+  reg [`SKD_TAG_W-1:0] queue_tag[0:1];
+  reg [`SKD_STEP_GEN_W-1:0] queue_sof_generation[0:1];
+  reg [`SKD_TIME_W-1:0] queue_start[0:1];
+  reg [`SKD_TIME_W-1:0] queue_end[0:1];
+  reg [`SKD_TIME_W-1:0] queue_far[0:1];
+  reg [31:0] queue_end_key[0:1];
+  reg [`SKD_TIME_W-1:0] queue_t1[0:1];
+  reg [`SKD_GEN_W-1:0] queue_generation[0:1];
+  reg [1:0] queue_slewing;
+  reg [`SKD_BYTE_W-1:0] queue_status[0:1];
+  reg [`SKD_TIME_W-1:0] queue_t2[0:1];
+  reg [`SKD_TIME_W-1:0] queue_t3[0:1];
+  reg [`SKD_GEN_W-1:0] queue_station_generation[0:1];
+  reg [`SKD_TAG_W-1:0] queue_reading_tag[0:1];
+  reg [`SKD_BYTE_W-1:0] queue_reading_flags[0:1];
+  reg [`SKD_GEN_W-1:0] queue_reading_generation[0:1];
+  reg [`SKD_DIFF_W-1:0] queue_reading_value[0:1];
 
-  // CHECKS 1 TO 4, in the cycle after the last byte
+  // CHECKS 1 TO 4
   wire check = check_valid & enable;
   wire frame_ok = ~(fail_phy | fail_length | fail_type | fail_crc);
   wire queue_full = &slot_valid_reg;
@@ -127,19 +125,19 @@ module skd_twt_pair (
   wire junk = admitted & (stale | duplicate);  // decided at once
   wire answer = admitted & ~stale;
 
-  // DELIVERY BOUND, read from registered inputs
-  reg [`SKD_STEP_GEN_W-1:0] bound_gen_reg;
+  // DELIVERY BOUND
+  reg [`SKD_STEP_GEN_W-1:0] bound_generation_reg;
   reg [31:0] bound_key_reg;
-  reg [`SKD_STEP_GEN_W-1:0] now_gen_reg;
+  reg [`SKD_STEP_GEN_W-1:0] now_generation_reg;
   reg [`SKD_TIME_W-1:0] now_time_reg;
   reg [`SKD_TIME_W-1:0] last_time_reg;
 
   always @(posedge clk) begin
-    bound_gen_reg <= delivery_bound[`SKD_BOUND_W-1:32];
+    bound_generation_reg <= delivery_bound[`SKD_BOUND_W-1:32];
     bound_key_reg <= delivery_bound[31:0];
-    now_gen_reg   <= step_generation;
-    now_time_reg  <= tod_time;
-    if (step_generation != now_gen_reg) begin
+    now_generation_reg <= step_generation;
+    now_time_reg <= tod_time;
+    if (step_generation != now_generation_reg) begin
       last_time_reg <= now_time_reg;
     end
   end
@@ -161,13 +159,13 @@ module skd_twt_pair (
           .rst             (rst),
           .slot_valid      (slot_valid_reg[s]),
           .slot_change     (slot_change[s]),
-          .slot_generation (q_sof_gen[s]),
-          .slot_end        (q_end[s]),
-          .slot_far        (q_far[s]),
-          .slot_end_key    (q_end_key[s]),
-          .bound_generation(bound_gen_reg),
+          .slot_generation (queue_sof_generation[s]),
+          .slot_end        (queue_end[s]),
+          .slot_far        (queue_far[s]),
+          .slot_end_key    (queue_end_key[s]),
+          .bound_generation(bound_generation_reg),
           .bound_key       (bound_key_reg),
-          .now_generation  (now_gen_reg),
+          .now_generation  (now_generation_reg),
           .now_time        (now_time_reg),
           .last_time       (last_time_reg),
           .passed          (passed[s])
@@ -182,7 +180,7 @@ module skd_twt_pair (
   wire [3:0] window_marks;  // for the checker
   /* verilator lint_on UNUSEDSIGNAL */
 
-  skd_twt_markq u_markq (
+  skd_twt_mark_queue u_mark_queue (
       .clk                (clk),
       .rst                (rst),
       .enable             (enable),
@@ -190,9 +188,9 @@ module skd_twt_pair (
       .s_mark_time        (s_mark_time),
       .s_mark_generation  (s_mark_generation),
       .epoch_tick         (epoch_tick),
-      .head_generation    (q_sof_gen[head_reg]),
-      .head_start         (q_start[head_reg]),
-      .head_end           (q_end[head_reg]),
+      .head_generation    (queue_sof_generation[head_reg]),
+      .head_start         (queue_start[head_reg]),
+      .head_end           (queue_end[head_reg]),
       .decide             (decide),
       .window_count       (window_count),
       .window_time        (window_time),
@@ -219,10 +217,10 @@ module skd_twt_pair (
       end
     end
     if (table_write) begin
-      entry_tag_reg[table_tag[3:0]]  <= table_tag[`SKD_TAG_W-1:4];
-      entry_t1_reg[table_tag[3:0]]   <= table_t1;
-      entry_gen_reg[table_tag[3:0]]  <= table_generation;
-      entry_slew_reg[table_tag[3:0]] <= table_slewing;
+      entry_tag_reg[table_tag[3:0]] <= table_tag[`SKD_TAG_W-1:4];
+      entry_t1_reg[table_tag[3:0]] <= table_t1;
+      entry_generation_reg[table_tag[3:0]] <= table_generation;
+      entry_slewing_reg[table_tag[3:0]] <= table_slewing;
     end
   end
 
@@ -246,81 +244,81 @@ module skd_twt_pair (
       end
     end
     if (enqueue) begin
-      q_tag[write_slot]     <= reply_tag;
-      q_sof_gen[write_slot] <= reply_sof_generation;
-      q_start[write_slot]   <= window_start;
-      q_end[write_slot]     <= window_end;
-      q_far[write_slot]     <= window_far;
-      q_end_key[write_slot] <= window_end_key;
-      q_t1[write_slot]      <= entry_t1_reg[index];
-      q_gen[write_slot]     <= entry_gen_reg[index];
-      q_slew[write_slot]    <= entry_slew_reg[index];
-      q_status[write_slot]  <= reply_status;
-      q_t2[write_slot]      <= reply_t2;
-      q_t3[write_slot]      <= reply_t3;
-      q_sgen[write_slot]    <= reply_generation;
-      q_rtag[write_slot]    <= reply_reading_tag;
-      q_rflags[write_slot]  <= reply_reading_flags;
-      q_rgen[write_slot]    <= reply_reading_generation;
-      q_gs[write_slot]      <= reply_reading_value;
+      queue_tag[write_slot]                <= reply_tag;
+      queue_sof_generation[write_slot]     <= reply_sof_generation;
+      queue_start[write_slot]              <= window_start;
+      queue_end[write_slot]                <= window_end;
+      queue_far[write_slot]                <= window_far;
+      queue_end_key[write_slot]            <= window_end_key;
+      queue_t1[write_slot]                 <= entry_t1_reg[index];
+      queue_generation[write_slot]         <= entry_generation_reg[index];
+      queue_slewing[write_slot]            <= entry_slewing_reg[index];
+      queue_status[write_slot]             <= reply_status;
+      queue_t2[write_slot]                 <= reply_t2;
+      queue_t3[write_slot]                 <= reply_t3;
+      queue_station_generation[write_slot] <= reply_generation;
+      queue_reading_tag[write_slot]        <= reply_reading_tag;
+      queue_reading_flags[write_slot]      <= reply_reading_flags;
+      queue_reading_generation[write_slot] <= reply_reading_generation;
+      queue_reading_value[write_slot]      <= reply_reading_value;
     end
   end
 
   // DECISION
   wire paired = window_count == 3'd1;
-  wire stepped = (tod_generation != q_gen[head_reg]) | q_slew[head_reg] | tod_slewing |
-      q_status[head_reg][STATUS_STEPPED];
+  wire stepped = (tod_generation != queue_generation[head_reg]) | queue_slewing[head_reg] | tod_slewing |
+      queue_status[head_reg][STATUS_STEPPED];
   wire exchange = paired & ~stepped;
 
-  reg dec_valid_reg;
-  reg dec_exchange_reg;
-  reg [`SKD_TAG_W-1:0] dec_tag_reg;
-  reg [`SKD_TIME_W-1:0] dec_t1_reg;
-  reg [`SKD_TIME_W-1:0] dec_t2_reg;
-  reg [`SKD_TIME_W-1:0] dec_t3_reg;
-  reg [`SKD_TIME_W-1:0] dec_t4_reg;
-  reg [`SKD_GEN_W-1:0] dec_gen_reg;
-  reg [`SKD_GEN_W-1:0] dec_sgen_reg;
-  reg [`SKD_BYTE_W-1:0] dec_status_reg;
-  reg [`SKD_TAG_W-1:0] dec_rtag_reg;
-  reg [`SKD_BYTE_W-1:0] dec_rflags_reg;
-  reg [`SKD_GEN_W-1:0] dec_rgen_reg;
-  reg [`SKD_DIFF_W-1:0] dec_gs_reg;
+  reg decision_valid_reg;
+  reg decision_exchange_reg;
+  reg [`SKD_TAG_W-1:0] decision_tag_reg;
+  reg [`SKD_TIME_W-1:0] decision_t1_reg;
+  reg [`SKD_TIME_W-1:0] decision_t2_reg;
+  reg [`SKD_TIME_W-1:0] decision_t3_reg;
+  reg [`SKD_TIME_W-1:0] decision_t4_reg;
+  reg [`SKD_GEN_W-1:0] decision_generation_reg;
+  reg [`SKD_GEN_W-1:0] decision_station_generation_reg;
+  reg [`SKD_BYTE_W-1:0] decision_status_reg;
+  reg [`SKD_TAG_W-1:0] decision_reading_tag_reg;
+  reg [`SKD_BYTE_W-1:0] decision_reading_flags_reg;
+  reg [`SKD_GEN_W-1:0] decision_reading_generation_reg;
+  reg [`SKD_DIFF_W-1:0] decision_reading_value_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      dec_valid_reg    <= 1'b0;
-      dec_exchange_reg <= 1'b0;
+      decision_valid_reg    <= 1'b0;
+      decision_exchange_reg <= 1'b0;
     end else begin
-      dec_valid_reg    <= junk | decide;
-      dec_exchange_reg <= decide & exchange;
+      decision_valid_reg    <= junk | decide;
+      decision_exchange_reg <= decide & exchange;
     end
     if (junk) begin
-      dec_tag_reg    <= reply_tag;
-      dec_t1_reg     <= {`SKD_TIME_W{1'b0}};
-      dec_t2_reg     <= reply_t2;
-      dec_t3_reg     <= reply_t3;
-      dec_t4_reg     <= {`SKD_TIME_W{1'b0}};
-      dec_gen_reg    <= {`SKD_GEN_W{1'b0}};
-      dec_sgen_reg   <= reply_generation;
-      dec_status_reg <= reply_status;
-      dec_rtag_reg   <= reply_reading_tag;
-      dec_rflags_reg <= reply_reading_flags;
-      dec_rgen_reg   <= reply_reading_generation;
-      dec_gs_reg     <= reply_reading_value;
+      decision_tag_reg                <= reply_tag;
+      decision_t1_reg                 <= {`SKD_TIME_W{1'b0}};
+      decision_t2_reg                 <= reply_t2;
+      decision_t3_reg                 <= reply_t3;
+      decision_t4_reg                 <= {`SKD_TIME_W{1'b0}};
+      decision_generation_reg         <= {`SKD_GEN_W{1'b0}};
+      decision_station_generation_reg <= reply_generation;
+      decision_status_reg             <= reply_status;
+      decision_reading_tag_reg        <= reply_reading_tag;
+      decision_reading_flags_reg      <= reply_reading_flags;
+      decision_reading_generation_reg <= reply_reading_generation;
+      decision_reading_value_reg      <= reply_reading_value;
     end else if (decide) begin
-      dec_tag_reg    <= q_tag[head_reg];
-      dec_t1_reg     <= exchange ? q_t1[head_reg] : {`SKD_TIME_W{1'b0}};
-      dec_t2_reg     <= q_t2[head_reg];
-      dec_t3_reg     <= q_t3[head_reg];
-      dec_t4_reg     <= exchange ? window_time : {`SKD_TIME_W{1'b0}};
-      dec_gen_reg    <= exchange ? q_gen[head_reg] : {`SKD_GEN_W{1'b0}};
-      dec_sgen_reg   <= q_sgen[head_reg];
-      dec_status_reg <= q_status[head_reg];
-      dec_rtag_reg   <= q_rtag[head_reg];
-      dec_rflags_reg <= q_rflags[head_reg];
-      dec_rgen_reg   <= q_rgen[head_reg];
-      dec_gs_reg     <= q_gs[head_reg];
+      decision_tag_reg                <= queue_tag[head_reg];
+      decision_t1_reg                 <= exchange ? queue_t1[head_reg] : {`SKD_TIME_W{1'b0}};
+      decision_t2_reg                 <= queue_t2[head_reg];
+      decision_t3_reg                 <= queue_t3[head_reg];
+      decision_t4_reg                 <= exchange ? window_time : {`SKD_TIME_W{1'b0}};
+      decision_generation_reg         <= exchange ? queue_generation[head_reg] : {`SKD_GEN_W{1'b0}};
+      decision_station_generation_reg <= queue_station_generation[head_reg];
+      decision_status_reg             <= queue_status[head_reg];
+      decision_reading_tag_reg        <= queue_reading_tag[head_reg];
+      decision_reading_flags_reg      <= queue_reading_flags[head_reg];
+      decision_reading_generation_reg <= queue_reading_generation[head_reg];
+      decision_reading_value_reg      <= queue_reading_value[head_reg];
     end
   end
 
@@ -361,19 +359,19 @@ module skd_twt_pair (
   assign event_multi_mark = events[1];
   assign event_stepped = events[0];
 
-  assign m_decision_valid = dec_valid_reg & ~rst;
-  assign m_decision_exchange = dec_exchange_reg;
-  assign m_decision_tag = dec_tag_reg;
-  assign m_decision_t1 = dec_t1_reg;
-  assign m_decision_t2 = dec_t2_reg;
-  assign m_decision_t3 = dec_t3_reg;
-  assign m_decision_t4 = dec_t4_reg;
-  assign m_decision_generation = dec_gen_reg;
-  assign m_decision_station_generation = dec_sgen_reg;
-  assign m_decision_station_status = dec_status_reg;
-  assign m_decision_reading_tag = dec_rtag_reg;
-  assign m_decision_reading_flags = dec_rflags_reg;
-  assign m_decision_reading_generation = dec_rgen_reg;
-  assign m_decision_reading_value = dec_gs_reg;
+  assign m_decision_valid = decision_valid_reg & ~rst;
+  assign m_decision_exchange = decision_exchange_reg;
+  assign m_decision_tag = decision_tag_reg;
+  assign m_decision_t1 = decision_t1_reg;
+  assign m_decision_t2 = decision_t2_reg;
+  assign m_decision_t3 = decision_t3_reg;
+  assign m_decision_t4 = decision_t4_reg;
+  assign m_decision_generation = decision_generation_reg;
+  assign m_decision_station_generation = decision_station_generation_reg;
+  assign m_decision_station_status = decision_status_reg;
+  assign m_decision_reading_tag = decision_reading_tag_reg;
+  assign m_decision_reading_flags = decision_reading_flags_reg;
+  assign m_decision_reading_generation = decision_reading_generation_reg;
+  assign m_decision_reading_value = decision_reading_value_reg;
 
 endmodule

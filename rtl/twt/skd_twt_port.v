@@ -1,27 +1,24 @@
-// Protocol front end of one fiber port: master frames, reply frames, the
-// outstanding table, the reply and receive-mark queues and the pairing
-// decision (doc/units/twt.rst, "One exchange" and "Outstanding table and
-// reply checks").
+// Protocol front end of one fiber port.
 `include "skd_defines.vh"
 
 module skd_twt_port (
     input wire clk,
     input wire rst,
 
-    // Settings
+    // SETTINGS
     input wire        enable,
     input wire [15:0] win_before,
     input wire [15:0] win_after,
     input wire [31:0] tx_delay,
 
-    // Link marks from skd_tod
+    // LINK MARKS
     input wire                   mark_valid,
     input wire [ `SKD_TAG_W-1:0] mark_tag,
     input wire [ `SKD_GEN_W-1:0] mark_generation,
     input wire                   mark_slewing,
     input wire [`SKD_TIME_W-1:0] mark_time,
 
-    // Time of day and delivery bound
+    // TIME OF DAY AND DELIVERY BOUND
     input wire [    `SKD_TIME_W-1:0] tod_time,
     input wire [     `SKD_GEN_W-1:0] tod_generation,
     input wire                       tod_slewing,
@@ -29,32 +26,32 @@ module skd_twt_port (
     input wire [`SKD_STEP_GEN_W-1:0] step_generation,
     input wire [   `SKD_BOUND_W-1:0] delivery_bound,
 
-    // Receive marks from the routing stage
-    input wire                        s_mark_valid,
-    input wire [    `SKD_TIME_W-1:0]  s_mark_time,
-    input wire [`SKD_STEP_GEN_W-1:0]  s_mark_generation,
+    // RECEIVE MARKS
+    input wire                       s_mark_valid,
+    input wire [    `SKD_TIME_W-1:0] s_mark_time,
+    input wire [`SKD_STEP_GEN_W-1:0] s_mark_generation,
 
-    // Transmit byte stream
+    // TRANSMIT BYTE STREAM
     output wire                   m_tx_valid,
     output wire [`SKD_BYTE_W-1:0] m_tx_data,
     output wire                   m_tx_last,
     input  wire                   m_tx_ready,
 
-    // Receive byte stream
+    // RECEIVE BYTE STREAM
     input wire                   s_rx_valid,
     input wire [`SKD_BYTE_W-1:0] s_rx_data,
     input wire                   s_rx_first,
     input wire                   s_rx_last,
     input wire                   s_rx_error,
 
-    // Master frame contents
+    // MASTER FRAME CONTENTS
     input wire [`SKD_BYTE_W-1:0] status,
     input wire [ `SKD_TAG_W-1:0] result_tag,
     input wire [`SKD_BYTE_W-1:0] result_flags,
     input wire [`SKD_DIFF_W-1:0] result_theta,
     input wire [`SKD_DIFF_W-1:0] result_d_ms,
 
-    // Decisions
+    // DECISIONS
     output wire                   m_decision_valid,
     output wire                   m_decision_exchange,
     output wire [ `SKD_TAG_W-1:0] m_decision_tag,
@@ -70,7 +67,7 @@ module skd_twt_port (
     output wire [ `SKD_GEN_W-1:0] m_decision_reading_generation,
     output wire [`SKD_DIFF_W-1:0] m_decision_reading_value,
 
-    // Counts, one pulse per counted event
+    // COUNTED EVENTS
     output wire       event_tx_frame,
     output wire       event_tx_skip,
     output wire       event_rx_frame,
@@ -259,8 +256,9 @@ module skd_twt_port (
       .event_mark_unpaired          (event_mark_unpaired)
   );
 
-  // A frame cut by a first byte is counted in the cycle after that byte, a
-  // frame that ends at its last byte two cycles after it, so the two never
+  // PHY COUNTS
+  // A frame cut by a first byte is counted in the cycle after that byte, and
+  // a frame that ends at its last byte two cycles after it, so the two never
   // meet in one cycle.
   assign event_rx_phy = (end_phy | restart_phy) & ~rst;
   assign event_rx_restart = restart & ~rst;

@@ -237,32 +237,16 @@ module skd_twt_regs #(
         wire clear = selected && req_offset == COUNTER_ADDR;
 
         if (c == MARK_UNPAIR_INDEX) begin : g_unpaired
-          // The step of MARK_UNPAIR is gated by the reset in the front end, so
-          // it comes late. It is added into the low three bits only, and their
-          // carry selects an increment of the upper bits formed from the
-          // register, to keep the step off the long carry chain.
-          wire [2:0] step = mark_unpaired[3*p+:3];
-          reg [31:0] count_reg;
-
-          wire [3:0] low_sum = {1'b0, count_reg[2:0]} + {1'b0, step};
-          wire [28:0] upper_next = count_reg[31:3] + 29'd1;
-          wire overflow = low_sum[3] & (&count_reg[31:3]);
-
-          always @(posedge clk) begin
-            if (rst) begin
-              count_reg <= 32'd0;
-            end else if (clear) begin
-              count_reg <= {29'd0, step};
-            end else if (overflow) begin
-              count_reg <= 32'hFFFF_FFFF;
-            end else if (low_sum[3]) begin
-              count_reg <= {upper_next, low_sum[2:0]};
-            end else begin
-              count_reg <= {count_reg[31:3], low_sum[2:0]};
-            end
-          end
-
-          assign counter[c] = count_reg;
+          skd_twt_unpaired_counter #(
+              .WIDTH (32),
+              .STEP_W(3)
+          ) u_counter (
+              .clk  (clk),
+              .rst  (rst),
+              .clear(clear),
+              .step (mark_unpaired[3*p+:3]),
+              .count(counter[c])
+          );
         end else begin : g_single
           skd_event_counter #(
               .WIDTH     (32),

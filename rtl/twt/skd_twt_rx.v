@@ -1,6 +1,4 @@
-// Reply parser of one fiber port: takes the receive byte stream, makes the
-// frame checks (order 1) and holds the reply's fields and window limits for
-// the checks of the cycle after its last byte.
+// Reply parser of one fiber port.
 `include "skd_defines.vh"
 
 module skd_twt_rx (
@@ -8,7 +6,7 @@ module skd_twt_rx (
     input wire rst,
     input wire enable,
 
-    input wire [   `SKD_TIME_W-1:0] tod_time,
+    input wire [    `SKD_TIME_W-1:0] tod_time,
     input wire [`SKD_STEP_GEN_W-1:0] step_generation,
     input wire [               15:0] win_before,
     input wire [               15:0] win_after,
@@ -19,8 +17,8 @@ module skd_twt_rx (
     input wire                   s_rx_last,
     input wire                   s_rx_error,
 
-    // The frame that ended in the previous cycle, with its first failing
-    // frame check (at most one of the fail flags is high).
+    // ENDED FRAME
+    // At most one fail flag is high, that of the first failing check.
     output wire check_valid,
     output wire fail_phy,
     output wire fail_length,
@@ -39,10 +37,10 @@ module skd_twt_rx (
     output wire [`SKD_STEP_GEN_W-1:0] reply_sof_generation,
     output wire [    `SKD_TIME_W-1:0] window_start,
     output wire [    `SKD_TIME_W-1:0] window_end,
-    output wire [    `SKD_TIME_W-1:0] window_far,       // window end + 2^31 fine units
+    output wire [    `SKD_TIME_W-1:0] window_far,                // window end + 2^31 fine units
     output wire [               31:0] window_end_key,
 
-    // A frame cut by a first byte in the previous cycle
+    // RESTARTS
     output wire event_restart,
     output wire event_restart_phy
 );
@@ -65,7 +63,7 @@ module skd_twt_rx (
   reg [31:0] crc_reg;
   reg [DATA_W-1:0] data_reg;
   reg [`SKD_TIME_W-1:0] sof_time_reg;
-  reg [`SKD_STEP_GEN_W-1:0] sof_gen_reg;
+  reg [`SKD_STEP_GEN_W-1:0] sof_generation_reg;
   reg [15:0] win_before_reg;
   reg [15:0] win_after_reg;
 
@@ -102,14 +100,14 @@ module skd_twt_rx (
 
   always @(posedge clk) begin
     if (starts) begin
-      count_reg      <= 6'd1;
-      phy_reg        <= s_rx_error;
-      type_reg       <= s_rx_data;
-      crc_reg        <= crc_start;
-      sof_time_reg   <= tod_time;
-      sof_gen_reg    <= step_generation;
-      win_before_reg <= win_before;
-      win_after_reg  <= win_after;
+      count_reg          <= 6'd1;
+      phy_reg            <= s_rx_error;
+      type_reg           <= s_rx_data;
+      crc_reg            <= crc_start;
+      sof_time_reg       <= tod_time;
+      sof_generation_reg <= step_generation;
+      win_before_reg     <= win_before;
+      win_after_reg      <= win_after;
     end else if (continues) begin
       if (count_reg != 6'd63) begin
         count_reg <= count_reg + 6'd1;
@@ -122,7 +120,7 @@ module skd_twt_rx (
     end
   end
 
-  // FRAME CHECKS (order 1), first failing check only
+  // FRAME CHECKS
   wire bad_length = count_reg != REPLY_LEN;
   wire bad_type = type_reg != `SKD_TWT_REPLY_TYPE;
   wire bad_crc = crc_reg != CRC_RESIDUE;
@@ -133,16 +131,18 @@ module skd_twt_rx (
   assign fail_type = ~phy_reg & ~bad_length & bad_type;
   assign fail_crc = ~phy_reg & ~bad_length & ~bad_type & bad_crc;
 
-  // FIELDS: byte k of the reply (1 to 40) sits at bits 8 x (40 - k). A time
-  // field is 6 bytes of seconds, 4 of nanoseconds (the low 30 bits taken)
-  // and 2 of fraction.
+  // FIELDS
+  // Byte k of the reply (1 to 40) sits at bits 8 x (40 - k). A time field
+  // has 6 bytes of seconds, 4 of nanoseconds (the low 30 bits are taken) and
+  // 2 of fraction.
   function automatic [7:0] data_byte(input [DATA_W-1:0] data, input integer k);
     data_byte = data[8*(DATA_BYTES-k)+:8];
   endfunction
 
   function automatic [`SKD_TIME_W-1:0] time_field(input [DATA_W-1:0] data, input integer k);
-    time_field = {data[8*(DATA_BYTES-k-5)+:48], data[8*(DATA_BYTES-k-9)+:30],
-        data[8*(DATA_BYTES-k-11)+:16]};
+    time_field = {
+      data[8*(DATA_BYTES-k-5)+:48], data[8*(DATA_BYTES-k-9)+:30], data[8*(DATA_BYTES-k-11)+:16]
+    };
   endfunction
 
   assign reply_status = data_byte(data_reg, 1);
@@ -154,17 +154,17 @@ module skd_twt_rx (
   assign reply_reading_flags = data_byte(data_reg, 31);
   assign reply_reading_generation = data_byte(data_reg, 32);
   assign reply_reading_value = data_reg[63:0];
-  assign reply_sof_generation = sof_gen_reg;
+  assign reply_sof_generation = sof_generation_reg;
 
   // WINDOW LIMITS
-  // Formed from T_sof and the windows of the first byte's cycle, ready two
-  // cycles after it and held for the rest of the frame.
+  // The limits are formed from T_sof and the windows of the first byte's
+  // cycle, ready two cycles after it and held for the rest of the frame.
   wire [33:0] before_offset = {-{2'b00, win_before_reg}, 16'd0};
   wire [33:0] after_offset = {2'b00, win_after_reg, 16'd0};
   wire [33:0] far_offset = {1'b0, {1'b0, win_after_reg} + {1'b0, FAR_NS}, 16'd0};
 
-  skd_twt_tadd #(
-      .OFF_W(34)
+  skd_twt_time_add #(
+      .OFFSET_W(34)
   ) u_start (
       .clk    (clk),
       .time_in(sof_time_reg),
@@ -172,8 +172,8 @@ module skd_twt_rx (
       .sum    (window_start)
   );
 
-  skd_twt_tadd #(
-      .OFF_W(34)
+  skd_twt_time_add #(
+      .OFFSET_W(34)
   ) u_end (
       .clk    (clk),
       .time_in(sof_time_reg),
@@ -181,8 +181,8 @@ module skd_twt_rx (
       .sum    (window_end)
   );
 
-  skd_twt_tadd #(
-      .OFF_W(34)
+  skd_twt_time_add #(
+      .OFFSET_W(34)
   ) u_far (
       .clk    (clk),
       .time_in(sof_time_reg),

@@ -1,5 +1,4 @@
-// Master side of one fiber port: takes the link marks, forms t1, writes the
-// outstanding table and sends the master frames.
+// Master frames and outstanding-table writes of one fiber port.
 `include "skd_defines.vh"
 
 module skd_twt_tx (
@@ -7,27 +6,26 @@ module skd_twt_tx (
     input wire rst,
     input wire enable,
 
-    // Link marks
-    input wire                       mark_valid,
-    input wire [    `SKD_TAG_W-1:0]  mark_tag,
-    input wire [    `SKD_GEN_W-1:0]  mark_generation,
-    input wire                       mark_slewing,
-    input wire [   `SKD_TIME_W-1:0]  mark_time,
-    input wire [              31:0]  tx_delay,
-    input wire [   `SKD_BYTE_W-1:0]  status,
-    input wire [    `SKD_TAG_W-1:0]  result_tag,
-    input wire [   `SKD_BYTE_W-1:0]  result_flags,
-    input wire [   `SKD_DIFF_W-1:0]  result_theta,
-    input wire [   `SKD_DIFF_W-1:0]  result_d_ms,
+    // LINK MARKS
+    input wire                   mark_valid,
+    input wire [ `SKD_TAG_W-1:0] mark_tag,
+    input wire [ `SKD_GEN_W-1:0] mark_generation,
+    input wire                   mark_slewing,
+    input wire [`SKD_TIME_W-1:0] mark_time,
+    input wire [           31:0] tx_delay,
+    input wire [`SKD_BYTE_W-1:0] status,
+    input wire [ `SKD_TAG_W-1:0] result_tag,
+    input wire [`SKD_BYTE_W-1:0] result_flags,
+    input wire [`SKD_DIFF_W-1:0] result_theta,
+    input wire [`SKD_DIFF_W-1:0] result_d_ms,
 
-    // Transmit byte stream
+    // TRANSMIT BYTE STREAM
     output wire                   m_tx_valid,
     input  wire                   m_tx_ready,
     output wire [`SKD_BYTE_W-1:0] m_tx_data,
     output wire                   m_tx_last,
 
-    // Outstanding table: the entry of a mark of cycle m is written at the
-    // end of m + 3, and so is the invalidation of the exchange it skips.
+    // OUTSTANDING TABLE
     output wire                   table_write,
     output wire [ `SKD_TAG_W-1:0] table_tag,
     output wire [`SKD_TIME_W-1:0] table_t1,
@@ -59,8 +57,8 @@ module skd_twt_tx (
     tx_delay_reg  <= tx_delay;
   end
 
-  skd_twt_tadd #(
-      .OFF_W(32)
+  skd_twt_time_add #(
+      .OFFSET_W(32)
   ) u_t1 (
       .clk    (clk),
       .time_in(mark_time_reg),
@@ -68,8 +66,9 @@ module skd_twt_tx (
       .sum    (t1_sum)
   );
 
-  // The mark's fields follow the sum. "live" is cleared by a disable, so that
-  // the entry of a mark taken just before it is not written; "frame" carries
+  // MARK FIELDS
+  // The mark's fields follow the sum. A disable clears the live bits, so the
+  // entry of a mark taken just before it is not written. The frame bits carry
   // t1 to the frame slot, which a frame already offered still needs.
   reg [2:0] live_reg;
   reg [2:0] frame_reg;
@@ -77,21 +76,21 @@ module skd_twt_tx (
   reg [2:0] skip_reg;
   reg [`SKD_TAG_W-1:0] tag_reg[0:2];
   reg [3:0] skip_index_reg[0:2];
-  reg [`SKD_GEN_W-1:0] gen_reg[0:2];
-  reg [2:0] slew_reg;
+  reg [`SKD_GEN_W-1:0] generation_reg[0:2];
+  reg [2:0] slewing_reg;
 
   // FRAME SLOTS
-  // Two slots: the frame being sent (cur) and the one waiting behind it.
+  // The frame being sent and the one waiting behind it have a slot each.
   reg [`SKD_BYTE_W-1:0] slot_status[0:1];
   reg [`SKD_TAG_W-1:0] slot_tag[0:1];
   reg [`SKD_TIME_W-1:0] slot_t1[0:1];
-  reg [`SKD_GEN_W-1:0] slot_gen[0:1];
-  reg [`SKD_TAG_W-1:0] slot_rtag[0:1];
-  reg [`SKD_BYTE_W-1:0] slot_rflags[0:1];
+  reg [`SKD_GEN_W-1:0] slot_generation[0:1];
+  reg [`SKD_TAG_W-1:0] slot_reading_tag[0:1];
+  reg [`SKD_BYTE_W-1:0] slot_reading_flags[0:1];
   reg [`SKD_DIFF_W-1:0] slot_theta[0:1];
-  reg [`SKD_DIFF_W-1:0] slot_dms[0:1];
+  reg [`SKD_DIFF_W-1:0] slot_d_ms[0:1];
 
-  reg cur_reg;  // slot of the frame being sent
+  reg current_reg;  // slot of the frame being sent
   reg active_reg;  // a frame has been offered and its last byte not sent
   reg pending_reg;  // a frame waits in the other slot
   reg open_reg;  // the latest mark's frame has not sent its last byte
@@ -121,41 +120,41 @@ module skd_twt_tx (
 
   always @(*) begin
     case (next_index)
-      6'd1: next_byte = slot_status[cur_reg];
-      6'd2: next_byte = slot_tag[cur_reg][15:8];
-      6'd3: next_byte = slot_tag[cur_reg][7:0];
-      6'd4: next_byte = slot_t1[cur_reg][93:86];
-      6'd5: next_byte = slot_t1[cur_reg][85:78];
-      6'd6: next_byte = slot_t1[cur_reg][77:70];
-      6'd7: next_byte = slot_t1[cur_reg][69:62];
-      6'd8: next_byte = slot_t1[cur_reg][61:54];
-      6'd9: next_byte = slot_t1[cur_reg][53:46];
-      6'd10: next_byte = {2'b00, slot_t1[cur_reg][45:40]};
-      6'd11: next_byte = slot_t1[cur_reg][39:32];
-      6'd12: next_byte = slot_t1[cur_reg][31:24];
-      6'd13: next_byte = slot_t1[cur_reg][23:16];
-      6'd14: next_byte = slot_t1[cur_reg][15:8];
-      6'd15: next_byte = slot_t1[cur_reg][7:0];
-      6'd16: next_byte = slot_gen[cur_reg];
-      6'd17: next_byte = slot_rtag[cur_reg][15:8];
-      6'd18: next_byte = slot_rtag[cur_reg][7:0];
-      6'd19: next_byte = slot_rflags[cur_reg];
-      6'd20: next_byte = slot_theta[cur_reg][63:56];
-      6'd21: next_byte = slot_theta[cur_reg][55:48];
-      6'd22: next_byte = slot_theta[cur_reg][47:40];
-      6'd23: next_byte = slot_theta[cur_reg][39:32];
-      6'd24: next_byte = slot_theta[cur_reg][31:24];
-      6'd25: next_byte = slot_theta[cur_reg][23:16];
-      6'd26: next_byte = slot_theta[cur_reg][15:8];
-      6'd27: next_byte = slot_theta[cur_reg][7:0];
-      6'd28: next_byte = slot_dms[cur_reg][63:56];
-      6'd29: next_byte = slot_dms[cur_reg][55:48];
-      6'd30: next_byte = slot_dms[cur_reg][47:40];
-      6'd31: next_byte = slot_dms[cur_reg][39:32];
-      6'd32: next_byte = slot_dms[cur_reg][31:24];
-      6'd33: next_byte = slot_dms[cur_reg][23:16];
-      6'd34: next_byte = slot_dms[cur_reg][15:8];
-      6'd35: next_byte = slot_dms[cur_reg][7:0];
+      6'd1: next_byte = slot_status[current_reg];
+      6'd2: next_byte = slot_tag[current_reg][15:8];
+      6'd3: next_byte = slot_tag[current_reg][7:0];
+      6'd4: next_byte = slot_t1[current_reg][93:86];
+      6'd5: next_byte = slot_t1[current_reg][85:78];
+      6'd6: next_byte = slot_t1[current_reg][77:70];
+      6'd7: next_byte = slot_t1[current_reg][69:62];
+      6'd8: next_byte = slot_t1[current_reg][61:54];
+      6'd9: next_byte = slot_t1[current_reg][53:46];
+      6'd10: next_byte = {2'b00, slot_t1[current_reg][45:40]};
+      6'd11: next_byte = slot_t1[current_reg][39:32];
+      6'd12: next_byte = slot_t1[current_reg][31:24];
+      6'd13: next_byte = slot_t1[current_reg][23:16];
+      6'd14: next_byte = slot_t1[current_reg][15:8];
+      6'd15: next_byte = slot_t1[current_reg][7:0];
+      6'd16: next_byte = slot_generation[current_reg];
+      6'd17: next_byte = slot_reading_tag[current_reg][15:8];
+      6'd18: next_byte = slot_reading_tag[current_reg][7:0];
+      6'd19: next_byte = slot_reading_flags[current_reg];
+      6'd20: next_byte = slot_theta[current_reg][63:56];
+      6'd21: next_byte = slot_theta[current_reg][55:48];
+      6'd22: next_byte = slot_theta[current_reg][47:40];
+      6'd23: next_byte = slot_theta[current_reg][39:32];
+      6'd24: next_byte = slot_theta[current_reg][31:24];
+      6'd25: next_byte = slot_theta[current_reg][23:16];
+      6'd26: next_byte = slot_theta[current_reg][15:8];
+      6'd27: next_byte = slot_theta[current_reg][7:0];
+      6'd28: next_byte = slot_d_ms[current_reg][63:56];
+      6'd29: next_byte = slot_d_ms[current_reg][55:48];
+      6'd30: next_byte = slot_d_ms[current_reg][47:40];
+      6'd31: next_byte = slot_d_ms[current_reg][39:32];
+      6'd32: next_byte = slot_d_ms[current_reg][31:24];
+      6'd33: next_byte = slot_d_ms[current_reg][23:16];
+      6'd34: next_byte = slot_d_ms[current_reg][15:8];
+      6'd35: next_byte = slot_d_ms[current_reg][7:0];
       // The CRC is sent least significant byte first.
       6'd36: next_byte = ~crc_reg[7:0];
       6'd37: next_byte = ~crc_reg[15:8];
@@ -182,29 +181,29 @@ module skd_twt_tx (
   // MARK PIPELINE AND SLOT WRITES
   always @(posedge clk) begin
     if (take) begin
-      slot_status[~cur_reg] <= status;
-      slot_tag[~cur_reg]    <= mark_tag;
-      slot_gen[~cur_reg]    <= mark_generation;
-      slot_rtag[~cur_reg]   <= result_tag;
-      slot_rflags[~cur_reg] <= result_flags;
-      slot_theta[~cur_reg]  <= result_theta;
-      slot_dms[~cur_reg]    <= result_d_ms;
+      slot_status[~current_reg] <= status;
+      slot_tag[~current_reg]    <= mark_tag;
+      slot_generation[~current_reg]    <= mark_generation;
+      slot_reading_tag[~current_reg]   <= result_tag;
+      slot_reading_flags[~current_reg] <= result_flags;
+      slot_theta[~current_reg]  <= result_theta;
+      slot_d_ms[~current_reg]    <= result_d_ms;
     end
     if (frame_reg[2]) begin
       slot_t1[slot_reg[2]] <= t1_sum;
     end
-    slot_reg          <= {slot_reg[1:0], ~cur_reg};
+    slot_reg          <= {slot_reg[1:0], ~current_reg};
     skip_reg          <= {skip_reg[1:0], skip};
-    slew_reg          <= {slew_reg[1:0], mark_slewing};
+    slewing_reg       <= {slewing_reg[1:0], mark_slewing};
     tag_reg[0]        <= mark_tag;
     tag_reg[1]        <= tag_reg[0];
     tag_reg[2]        <= tag_reg[1];
     skip_index_reg[0] <= last_tag_reg[3:0];
     skip_index_reg[1] <= skip_index_reg[0];
     skip_index_reg[2] <= skip_index_reg[1];
-    gen_reg[0]        <= mark_generation;
-    gen_reg[1]        <= gen_reg[0];
-    gen_reg[2]        <= gen_reg[1];
+    generation_reg[0] <= mark_generation;
+    generation_reg[1] <= generation_reg[0];
+    generation_reg[2] <= generation_reg[1];
   end
 
   always @(posedge clk) begin
@@ -220,14 +219,14 @@ module skd_twt_tx (
   // FRAME CONTROL
   always @(posedge clk) begin
     if (rst) begin
-      cur_reg      <= 1'b0;
+      current_reg  <= 1'b0;
       active_reg   <= 1'b0;
       pending_reg  <= 1'b0;
       open_reg     <= 1'b0;
       last_tag_reg <= {`SKD_TAG_W{1'b0}};
     end else begin
       if (start) begin
-        cur_reg <= ~cur_reg;
+        current_reg <= ~current_reg;
       end
       if (start) begin
         active_reg <= 1'b1;
@@ -305,8 +304,8 @@ module skd_twt_tx (
   assign table_write = live_reg[2] & enable;
   assign table_tag = tag_reg[2];
   assign table_t1 = t1_sum;
-  assign table_generation = gen_reg[2];
-  assign table_slewing = slew_reg[2];
+  assign table_generation = generation_reg[2];
+  assign table_slewing = slewing_reg[2];
   assign table_skip = live_reg[2] & enable & skip_reg[2];
   assign table_skip_index = skip_index_reg[2];
 

@@ -1,9 +1,7 @@
-// Order of two times of day by the sign of their exact difference, with the
-// seconds read as a signed 48-bit difference. One register stage: the
-// outputs in cycle x + 1 compare the inputs of cycle x.
+// Order of two times of day by the sign of their exact difference, one stage.
 `include "skd_defines.vh"
 
-module skd_twt_tcmp (
+module skd_twt_time_compare (
     input  wire                   clk,
     input  wire [`SKD_TIME_W-1:0] time_a,
     input  wire [`SKD_TIME_W-1:0] time_b,
@@ -21,6 +19,7 @@ module skd_twt_tcmp (
   wire [`SKD_FRAC_W-1:0] frac_a = time_a[`SKD_TIME_FRAC_LSB+:`SKD_FRAC_W];
   wire [`SKD_FRAC_W-1:0] frac_b = time_b[`SKD_TIME_FRAC_LSB+:`SKD_FRAC_W];
 
+  // PARTS
   // The seconds are subtracted in three 16-bit parts whose borrows join
   // after the register, and the nanoseconds are compared in two halves.
   reg [PART_W:0] sec_low_reg;
@@ -56,6 +55,6 @@ module skd_twt_tcmp (
   wire ns_equal = ns_high_equal_reg & ns_low_equal_reg;
 
   assign earlier = sec_negative | (sec_zero & (ns_less | (ns_equal & frac_less_reg)));
-  assign equal = sec_zero & ns_equal & frac_equal_reg;
+  assign equal   = sec_zero & ns_equal & frac_equal_reg;
 
 endmodule

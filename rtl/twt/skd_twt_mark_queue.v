@@ -1,29 +1,28 @@
-// Receive-mark queue of one fiber port: 4 marks, each classified against
-// the window of the reply at the head of the reply queue, and removed by a
-// decision, an epoch tick or a disable.
+// Receive-mark queue of one fiber port.
 `include "skd_defines.vh"
 
-module skd_twt_markq (
+module skd_twt_mark_queue (
     input wire clk,
     input wire rst,
     input wire enable,
 
-    input wire                        s_mark_valid,
-    input wire [    `SKD_TIME_W-1:0]  s_mark_time,
-    input wire [`SKD_STEP_GEN_W-1:0]  s_mark_generation,
-    input wire                        epoch_tick,
+    input wire                       s_mark_valid,
+    input wire [    `SKD_TIME_W-1:0] s_mark_time,
+    input wire [`SKD_STEP_GEN_W-1:0] s_mark_generation,
+    input wire                       epoch_tick,
 
-    // Window of the head reply
+    // HEAD WINDOW
     input wire [`SKD_STEP_GEN_W-1:0] head_generation,
     input wire [    `SKD_TIME_W-1:0] head_start,
     input wire [    `SKD_TIME_W-1:0] head_end,
 
-    // Decision of this cycle: it uses the marks that were in the queue two
-    // cycles ago and still are, classified against the head of then.
+    // DECISION
+    // A decision uses the marks that were in the queue two cycles before and
+    // still are, classified against the head of then.
     input  wire                   decide,
-    output wire [            2:0] window_count,   // marks in the window
-    output wire [`SKD_TIME_W-1:0] window_time,    // the mark's time when there is one
-    output wire [            3:0] window_marks,   // which slots are in the window
+    output wire [            2:0] window_count,  // marks in the window
+    output wire [`SKD_TIME_W-1:0] window_time,   // the mark's time when there is one
+    output wire [            3:0] window_marks,  // which slots are in the window
 
     output wire [2:0] event_mark_unpaired
 );
@@ -33,7 +32,7 @@ module skd_twt_markq (
   reg [N-1:0] valid_reg;
   reg [N-1:0] old_reg;  // waiting at the last tick
   reg [`SKD_TIME_W-1:0] time_reg[0:N-1];
-  reg [`SKD_STEP_GEN_W-1:0] gen_reg[0:N-1];
+  reg [`SKD_STEP_GEN_W-1:0] generation_reg[0:N-1];
   reg [1:0] age_reg[0:N-1];  // edges since the slot was written, held at 2
 
   // CLASSIFICATION
@@ -44,7 +43,7 @@ module skd_twt_markq (
   wire [N-1:0] end_before;
   reg [N-1:0] before_window_reg;
   reg [N-1:0] in_window_reg;
-  reg [`SKD_STEP_GEN_W-1:0] gen_ahead_reg[0:N-1];
+  reg [`SKD_STEP_GEN_W-1:0] generation_ahead_reg[0:N-1];
 
   genvar i;
   generate
@@ -54,7 +53,7 @@ module skd_twt_markq (
       wire at_end;  // and so does a mark at the window end
       /* verilator lint_on UNUSEDSIGNAL */
 
-      skd_twt_tcmp u_start (
+      skd_twt_time_compare u_start (
           .clk   (clk),
           .time_a(time_reg[i]),
           .time_b(head_start),
@@ -62,7 +61,7 @@ module skd_twt_markq (
           .equal  (at_start)
       );
 
-      skd_twt_tcmp u_end (
+      skd_twt_time_compare u_end (
           .clk   (clk),
           .time_a(head_end),
           .time_b(time_reg[i]),
@@ -71,12 +70,12 @@ module skd_twt_markq (
       );
 
       always @(posedge clk) begin
-        gen_ahead_reg[i] <= gen_reg[i] - head_generation;
+        generation_ahead_reg[i] <= generation_reg[i] - head_generation;
         // One or two generations ahead lies after the window, one behind
         // before its start.
-        before_window_reg[i] <= (gen_ahead_reg[i] == 2'd3) |
-            ((gen_ahead_reg[i] == 2'd0) & before_start[i]);
-        in_window_reg[i] <= (gen_ahead_reg[i] == 2'd0) & ~before_start[i] & ~end_before[i];
+        before_window_reg[i] <= (generation_ahead_reg[i] == 2'd3) |
+            ((generation_ahead_reg[i] == 2'd0) & before_start[i]);
+        in_window_reg[i] <= (generation_ahead_reg[i] == 2'd0) & ~before_start[i] & ~end_before[i];
       end
     end
   endgenerate
@@ -110,13 +109,16 @@ module skd_twt_markq (
   wire [N-1:0] removed = decide ? (in_window | before_window) : {N{1'b0}};
   wire [2:0] decide_count = decide ? (before_count + ((in_count > 3'd1) ? in_count : 3'd0)) : 3'd0;
 
-  // TICK: after the decision, drop the marks that waited at the last tick.
+  // TICK
+  // The tick acts after the decision and drops the marks that waited at the
+  // last tick.
   wire [N-1:0] kept = valid_reg & ~removed;
   wire [N-1:0] dropped = epoch_tick ? (kept & old_reg) : {N{1'b0}};
   wire [2:0] tick_count = {2'b00, dropped[0]} + {2'b00, dropped[1]} + {2'b00, dropped[2]} +
       {2'b00, dropped[3]};
 
-  // ARRIVAL: a mark enters the lowest free slot unless all four are held.
+  // ARRIVAL
+  // A mark enters the lowest free slot unless all four are held.
   wire arrive = s_mark_valid & enable;
   wire full = &valid_reg;
   wire [N-1:0] free = ~valid_reg;
@@ -140,8 +142,8 @@ module skd_twt_markq (
       end
       if (write_slot[j]) begin
         time_reg[j] <= s_mark_time;
-        gen_reg[j]  <= s_mark_generation;
-        age_reg[j]  <= 2'd0;
+        generation_reg[j] <= s_mark_generation;
+        age_reg[j] <= 2'd0;
       end else if (age_reg[j] != 2'd2) begin
         age_reg[j] <= age_reg[j] + 2'd1;
       end

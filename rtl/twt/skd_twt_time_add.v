@@ -1,28 +1,25 @@
-// Time of day plus a signed offset in fine units, exact across nanoseconds
-// and seconds, with the seconds modulo 2^48. Two register stages: the sum
-// of the inputs of cycle x is on the output in cycle x + 2, from a select
-// after the second stage. The offset must lie within one second.
+// Time of day plus a signed offset in fine units, two stages.
 `include "skd_defines.vh"
 
-module skd_twt_tadd #(
-    parameter OFF_W = 34
+module skd_twt_time_add #(
+    parameter OFFSET_W = 34
 ) (
     input  wire                   clk,
     input  wire [`SKD_TIME_W-1:0] time_in,
-    input  wire [      OFF_W-1:0] offset,
+    input  wire [   OFFSET_W-1:0] offset,   // within one second
     output wire [`SKD_TIME_W-1:0] sum
 );
 
   localparam [31:0] NS_PER_SEC = 32'd1000000000;
-  localparam OFF_NS_W = OFF_W - `SKD_FRAC_W;
+  localparam OFFSET_NS_W = OFFSET_W - `SKD_FRAC_W;
 
   wire [`SKD_SEC_W-1:0] sec = time_in[`SKD_TIME_SEC_LSB+:`SKD_SEC_W];
   wire [`SKD_NS_W-1:0] ns = time_in[`SKD_TIME_NS_LSB+:`SKD_NS_W];
   wire [`SKD_FRAC_W-1:0] frac = time_in[`SKD_TIME_FRAC_LSB+:`SKD_FRAC_W];
 
-  // The offset's whole nanoseconds, signed, widened to 32 bits.
-  wire [OFF_NS_W-1:0] off_ns = offset[OFF_W-1:`SKD_FRAC_W];
-  wire [31:0] off_ns_wide = {{(32 - OFF_NS_W) {off_ns[OFF_NS_W-1]}}, off_ns};
+  // OFFSET
+  wire [OFFSET_NS_W-1:0] offset_ns = offset[OFFSET_W-1:`SKD_FRAC_W];
+  wire [31:0] offset_ns_wide = {{(32 - OFFSET_NS_W) {offset_ns[OFFSET_NS_W-1]}}, offset_ns};
 
   // STAGE A
   // The fraction and the two halves of the nanoseconds are added apart, and
@@ -41,8 +38,8 @@ module skd_twt_tadd #(
   always @(posedge clk) begin
     a_frac_reg       <= frac_sum[`SKD_FRAC_W-1:0];
     a_frac_carry_reg <= frac_sum[`SKD_FRAC_W];
-    a_ns_low_reg     <= {1'b0, ns[15:0]} + {1'b0, off_ns_wide[15:0]};
-    a_ns_high_reg    <= {2'b00, ns[`SKD_NS_W-1:16]} + off_ns_wide[31:16];
+    a_ns_low_reg     <= {1'b0, ns[15:0]} + {1'b0, offset_ns_wide[15:0]};
+    a_ns_high_reg    <= {2'b00, ns[`SKD_NS_W-1:16]} + offset_ns_wide[31:16];
     a_sec_reg        <= sec;
     a_sec_up_reg     <= {1'b0, sec[23:0]} + 25'd1;
     a_sec_down_reg   <= {1'b0, sec[23:0]} - 25'd1;
