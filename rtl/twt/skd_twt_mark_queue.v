@@ -107,15 +107,12 @@ module skd_twt_mark_queue (
   // A decision removes the marks before and in its window. It counts those
   // before, and those in it when there are several.
   wire [N-1:0] removed = decide ? (in_window | before_window) : {N{1'b0}};
-  wire [2:0] decide_count = decide ? (before_count + ((in_count > 3'd1) ? in_count : 3'd0)) : 3'd0;
 
   // TICK
   // The tick acts after the decision and drops the marks that waited at the
   // last tick.
   wire [N-1:0] kept = valid_reg & ~removed;
   wire [N-1:0] dropped = epoch_tick ? (kept & old_reg) : {N{1'b0}};
-  wire [2:0] tick_count = {2'b00, dropped[0]} + {2'b00, dropped[1]} + {2'b00, dropped[2]} +
-      {2'b00, dropped[3]};
 
   // ARRIVAL
   // A mark enters the lowest free slot unless all four are held.
@@ -150,13 +147,28 @@ module skd_twt_mark_queue (
     end
   end
 
+  // UNPAIRED COUNT
+  // The count is formed both with and without a decision, and the decision,
+  // which comes late from the reply checks, only selects one of the two.
+  wire [N-1:0] dropped_on_decide = epoch_tick ? (valid_reg & ~(in_window | before_window) & old_reg) :
+      {N{1'b0}};
+  wire [N-1:0] dropped_alone = epoch_tick ? (valid_reg & old_reg) : {N{1'b0}};
+  wire [2:0] dropped_on_decide_count = {2'b00, dropped_on_decide[0]} +
+      {2'b00, dropped_on_decide[1]} + {2'b00, dropped_on_decide[2]} + {2'b00, dropped_on_decide[3]};
+  wire [2:0] dropped_alone_count = {2'b00, dropped_alone[0]} + {2'b00, dropped_alone[1]} +
+      {2'b00, dropped_alone[2]} + {2'b00, dropped_alone[3]};
+  wire [2:0] full_count = {2'b00, arrive & full};
+  wire [2:0] unpaired_on_decide = before_count + ((in_count > 3'd1) ? in_count : 3'd0) +
+      dropped_on_decide_count + full_count;
+  wire [2:0] unpaired_alone = dropped_alone_count + full_count;
+
   reg [2:0] unpaired_reg;
 
   always @(posedge clk) begin
     if (rst || !enable) begin
       unpaired_reg <= 3'd0;
     end else begin
-      unpaired_reg <= decide_count + tick_count + {2'b00, arrive & full};
+      unpaired_reg <= decide ? unpaired_on_decide : unpaired_alone;
     end
   end
 
