@@ -233,26 +233,33 @@ module skd_twt_regs #(
       genvar c;
       for (c = 0; c < NUM_COUNTERS; c = c + 1) begin : g_counter
         localparam [7:0] COUNTER_ADDR = REG_COUNTER_FIRST + 8'd4 * c;
-        localparam STEP_W = (c == MARK_UNPAIR_INDEX) ? 3 : 1;
 
-        wire [STEP_W-1:0] step;
+        wire clear = selected && req_offset == COUNTER_ADDR;
+
         if (c == MARK_UNPAIR_INDEX) begin : g_unpaired
-          assign step = mark_unpaired[3*p+:3];
+          skd_twt_unpaired_counter #(
+              .WIDTH (32),
+              .STEP_W(3)
+          ) u_counter (
+              .clk  (clk),
+              .rst  (rst),
+              .clear(clear),
+              .step (mark_unpaired[3*p+:3]),
+              .count(counter[c])
+          );
         end else begin : g_single
-          assign step = events[c];
+          skd_event_counter #(
+              .WIDTH     (32),
+              .STEP_W    (1),
+              .CLEAR_RULE("COUNT_AFTER_CLEAR")
+          ) u_counter (
+              .clk  (clk),
+              .rst  (rst),
+              .clear(clear),
+              .step (events[c]),
+              .count(counter[c])
+          );
         end
-
-        skd_event_counter #(
-            .WIDTH     (32),
-            .STEP_W    (STEP_W),
-            .CLEAR_RULE("COUNT_AFTER_CLEAR")
-        ) u_counter (
-            .clk  (clk),
-            .rst  (rst),
-            .clear(selected && req_offset == COUNTER_ADDR),
-            .step (step),
-            .count(counter[c])
-        );
       end
 
       // RESULT READ COPY
