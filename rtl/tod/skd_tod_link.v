@@ -69,14 +69,7 @@ module skd_tod_link (
       enable_reg     <= 1'b0;
       phase_reg      <= 30'd0;
       phase_ok_reg   <= 1'b0;
-      lead_ns_reg    <= 30'd0;
-      sec_reg        <= 16'd0;
-      sec_plus_reg   <= 16'd0;
-      neg_ns_reg     <= 30'd0;
-      sum_reg        <= 31'd0;
       load_valid_reg <= 1'b0;
-      load_sec_reg   <= 16'd0;
-      load_ns_reg    <= 30'd0;
     end else begin
       tick_pipe_reg <= {tick_pipe_reg[3:0], epoch_tick};
       if (epoch_tick) begin
@@ -86,20 +79,24 @@ module skd_tod_link (
       if (tick_pipe_reg[0]) begin
         phase_ok_reg <= (phase_reg < next_interval_ns);
       end
-
-      // The grid time plus a phase below the interval stays in its second.
-      if (tick_pipe_reg[2]) begin
-        lead_ns_reg  <= next_ns + phase_reg;
-        sec_reg      <= next_sec - 16'd1 - shift_sec_less;
-        sec_plus_reg <= next_sec - shift_sec_less;
-        neg_ns_reg   <= shift_neg_ns;
-      end
-      sum_reg <= {1'b0, lead_ns_reg} + {1'b0, neg_ns_reg};
-
       load_valid_reg <= tick_pipe_reg[4] & enable_reg & phase_ok_reg;
-      load_sec_reg <= wrapped[30] ? sec_plus_reg : sec_reg;
-      load_ns_reg <= wrapped[30] ? wrapped[29:0] : sum_reg[29:0];
     end
+  end
+
+  // TARGET
+  // The data stages carry no reset, so that the 31-bit sum keeps its whole
+  // cycle. Each stage is written before load_valid_reg can rise.
+  always @(posedge clk) begin
+    // The grid time plus a phase below the interval stays in its second.
+    if (tick_pipe_reg[2]) begin
+      lead_ns_reg  <= next_ns + phase_reg;
+      sec_reg      <= next_sec - 16'd1 - shift_sec_less;
+      sec_plus_reg <= next_sec - shift_sec_less;
+      neg_ns_reg   <= shift_neg_ns;
+    end
+    sum_reg      <= {1'b0, lead_ns_reg} + {1'b0, neg_ns_reg};
+    load_sec_reg <= wrapped[30] ? sec_plus_reg : sec_reg;
+    load_ns_reg  <= wrapped[30] ? wrapped[29:0] : sum_reg[29:0];
   end
 
   // MARK
