@@ -189,14 +189,37 @@ module skd_twt_engine #(
 
   wire [INDEX_W-1:0] pick_index = pick_port[INDEX_W-1:0];
 
-  reg                exchange_issue_reg;
-  reg                sample_issue_reg;
-  reg  [  FIB_W-1:0] issue_port_reg;
-  reg  [  JOB_W-1:0] job_reg;
-  reg  [ DIFF_W-1:0] sample_exchange_reg;
-  reg  [ DIFF_W-1:0] sample_station_reg;
-  reg  [ DIFF_W-1:0] sample_ours_reg;
-  reg  [       31:0] sample_bias_reg;
+  // Sample inputs of every port number, so that no pick reads past N_FIB
+  localparam PORTS = 1 << FIB_W;
+
+  wire [DIFF_W-1:0] port_sample_exchange[0:PORTS-1];
+  wire [DIFF_W-1:0] port_sample_station [0:PORTS-1];
+  wire [DIFF_W-1:0] port_sample_ours    [0:PORTS-1];
+  wire [      31:0] port_sample_bias    [0:PORTS-1];
+
+  genvar port;
+  for (port = 0; port < PORTS; port = port + 1) begin : g_sample_port
+    if (port < N_FIB) begin : g_used
+      assign port_sample_exchange[port] = s_sample_exchange[port*DIFF_W+:DIFF_W];
+      assign port_sample_station[port]  = s_sample_station[port*DIFF_W+:DIFF_W];
+      assign port_sample_ours[port]     = s_sample_ours[port*DIFF_W+:DIFF_W];
+      assign port_sample_bias[port]     = s_sample_bias[port*32+:32];
+    end else begin : g_absent
+      assign port_sample_exchange[port] = {DIFF_W{1'b0}};
+      assign port_sample_station[port]  = {DIFF_W{1'b0}};
+      assign port_sample_ours[port]     = {DIFF_W{1'b0}};
+      assign port_sample_bias[port]     = 32'd0;
+    end
+  end
+
+  reg              exchange_issue_reg;
+  reg              sample_issue_reg;
+  reg [ FIB_W-1:0] issue_port_reg;
+  reg [ JOB_W-1:0] job_reg;
+  reg [DIFF_W-1:0] sample_exchange_reg;
+  reg [DIFF_W-1:0] sample_station_reg;
+  reg [DIFF_W-1:0] sample_ours_reg;
+  reg [      31:0] sample_bias_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -208,10 +231,10 @@ module skd_twt_engine #(
     end
     issue_port_reg <= pick_port;
     job_reg <= queue_data[pick_index];
-    sample_exchange_reg <= s_sample_exchange[pick_port*DIFF_W+:DIFF_W];
-    sample_station_reg <= s_sample_station[pick_port*DIFF_W+:DIFF_W];
-    sample_ours_reg <= s_sample_ours[pick_port*DIFF_W+:DIFF_W];
-    sample_bias_reg <= s_sample_bias[pick_port*32+:32];
+    sample_exchange_reg <= port_sample_exchange[pick_port];
+    sample_station_reg <= port_sample_station[pick_port];
+    sample_ours_reg <= port_sample_ours[pick_port];
+    sample_bias_reg <= port_sample_bias[pick_port];
   end
 
   wire [ TAG_W-1:0] job_tag;

@@ -83,6 +83,7 @@ module skd_twt_regs #(
   localparam [7:0] REG_COUNTER_LAST = 8'hC8;
   localparam [4:0] MARK_UNPAIR_INDEX = 5'd13;
   localparam NUM_COUNTERS = 19;
+  localparam COUNTER_SLOTS = 32;  // the 5-bit counter index of a read
 
   // RESET VALUES
   localparam [15:0] RESET_WIN_BEFORE = 16'd2000;
@@ -228,7 +229,8 @@ module skd_twt_regs #(
         count_events[18*p+13+:5], 1'b0, count_events[18*p+:13]
       };
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [31:0] counter[0:NUM_COUNTERS-1];
+      // Every counter index reads a word, zero past the last counter
+      wire [31:0] counter[0:COUNTER_SLOTS-1];
 
       genvar c;
       for (c = 0; c < NUM_COUNTERS; c = c + 1) begin : g_counter
@@ -260,6 +262,10 @@ module skd_twt_regs #(
               .count(counter[c])
           );
         end
+      end
+
+      for (c = NUM_COUNTERS; c < COUNTER_SLOTS; c = c + 1) begin : g_counter_absent
+        assign counter[c] = 32'd0;
       end
 
       // RESULT READ COPY
