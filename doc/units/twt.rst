@@ -70,7 +70,11 @@ Exchange n of port p belongs to epoch tick n and carries the tag n, the low
    as given under "Window and bound compares". The frame pairs with the one
    receive mark whose time lies in the window [T_sof - WIN_BEFORE_p, T_sof +
    WIN_AFTER_p] and whose step generation equals that of T_sof. The frame's
-   tag selects t1 from the outstanding table.
+   tag selects t1 from the outstanding table. WIN_BEFORE_p + WIN_AFTER_p
+   must stay below I less the length of a reply frame and the lag of the
+   delivery bound. Wider windows let the windows of consecutive exchanges
+   overlap, so a reply can take the next exchange's receive mark, and a
+   mark can be dropped at a tick before its reply is decided.
 
 From the four times the engine forms
 
@@ -278,7 +282,11 @@ order in which the engine finishes exchanges. The port remembers the tag
 and RTT of its last accepted exchange. Both RTTs are the saturated values,
 and their difference is taken exactly. The memory is cleared when the link
 goes down, so the first exchange after a timeout or a disable can never
-bring the link up on its own.
+bring the link up on its own. While the link is down, the memory is also
+cleared after LINK_TIMEOUT_p ticks in a row without an accepted exchange,
+because tags jump with a step and wrap after 2^16 epochs, so an old
+exchange whose tag happens to be one less must not count as the exchange
+before.
 
 The timeout counts epoch ticks since the last accepted exchange. An
 accepted exchange sets the count to zero, also when a tick falls in the
@@ -288,6 +296,13 @@ exchange n that pairs with the receive mark of exchange n + 1 therefore
 gives a long RTT. While the link is down it is published with VALID clear.
 It cannot bring the link up, because reply n + 1 then finds no mark and the
 next accepted exchange has tag n + 2. While the link is up it is an outlier.
+
+The rule rejects one late reply, not two. Two replies in a row that each
+start one interval late pair with the next receive marks, agree in RTT and
+bring the link up with an RTT one interval long. The station rules exclude
+this. An outlier is not an accepted exchange, so a link that came up on a
+wrong RTT goes down after LINK_TIMEOUT_p ticks and comes up on the next two
+exchanges that agree.
 
 Last result and the master frame
 --------------------------------

@@ -261,8 +261,11 @@ class Port:
                 kept.append(mark)
         self.marks = kept
         self.ticks_since_accepted += 1
-        if self.link_up and self.ticks_since_accepted >= self.settings["link_timeout"]:
+        if self.ticks_since_accepted >= self.settings["link_timeout"]:
+            # While down, the exchange before is forgotten after the timeout
+            # too (time-transfer notes, "Link").
             self.set_link(False)
+            self.memory = None
 
     # TRANSMIT
     def mark(self, now, tag, generation, slewing, time):

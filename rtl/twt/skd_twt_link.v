@@ -94,7 +94,8 @@ module skd_twt_link (
   wire comes_up = ~link_up & last_known_reg & (s_result_tag == next_tag_reg) & within_reg;
   wire valid_flag = link_up | comes_up;
   wire [7:0] idle_next = (idle_ticks_reg == 8'hFF) ? idle_ticks_reg : idle_ticks_reg + 8'd1;
-  wire timeout = link_up & ~accept & epoch_tick & (idle_next >= link_timeout);
+  wire idle_expired = ~accept & epoch_tick & (idle_next >= link_timeout);
+  wire timeout = link_up & idle_expired;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -112,7 +113,9 @@ module skd_twt_link (
       up_event <= accept & comes_up;
       down_event <= (link_up & ~enable) | timeout;
       m_part_valid <= accept & valid_flag & ~s_result_saturated;
-      if (!enable || timeout) begin
+      // An exchange older than the timeout is not the one before the next,
+      // also while the link is down, because tags wrap and jump with steps.
+      if (!enable || idle_expired) begin
         link_up <= 1'b0;
         last_known_reg <= 1'b0;
       end else if (accept) begin

@@ -612,8 +612,8 @@ async def c2_up_on_a_wrong_rtt(dut):
 async def c3_tag_jump_while_down(dut):
     """Counterexample C3: while the link is down, an exchange with tag x + 1
     follows exchange x after LINK_TIMEOUT + 1 ticks without a mark. The
-    specification keeps the exchange before until the link goes down, so
-    the link comes up."""
+    exchange before is forgotten after LINK_TIMEOUT ticks, so the link
+    stays down."""
     bench = await started(dut, seed=23)
     enable(bench)
     await bench.next_epoch()
@@ -623,8 +623,10 @@ async def c3_tag_jump_while_down(dut):
     await bench.epochs(5)
     bench.epoch = first
     bench.marks_enabled = True
-    await bench.epochs(2)
-    bench.scenario(bench.model.ports[0].link_up, "link up on tag x + 1")
+    await bench.epochs(1)
+    bench.scenario(not bench.model.ports[0].link_up, "link down after tag x + 1")
+    await bench.epochs(1)
+    bench.scenario(bench.model.ports[0].link_up, "link up after tag x + 2")
     await finish(bench)
 
 
