@@ -82,15 +82,24 @@ module skd_twt_port_checker (
       !enable |=> reply_slots == 2'b00 && mark_slots == 4'b0000);
 
   // t1 OF AN EXCHANGE: the t1 last written to the entry of its own tag.
-  logic [93:0] t1_by_tag[65536];
+  // The copy is kept by entry with its whole tag, because a copy by whole
+  // tag (65,536 entries) slowed every top-level run about fourfold. A
+  // reply whose entry was written again since it was checked is skipped.
+  logic [15:0] tag_of_entry[16];
+  logic [93:0] t1_of_entry [16];
 
   always_ff @(posedge clk) begin
-    if (table_write) t1_by_tag[table_tag] <= table_t1;
+    if (table_write) begin
+      tag_of_entry[table_tag[3:0]] <= table_tag;
+      t1_of_entry[table_tag[3:0]]  <= table_t1;
+    end
   end
 
   a_t1_own_tag :
   assert property (@(posedge clk) disable iff (rst)
-      m_decision_valid && m_decision_exchange |-> m_decision_t1 == t1_by_tag[m_decision_tag]);
+      m_decision_valid && m_decision_exchange
+      && tag_of_entry[m_decision_tag[3:0]] == m_decision_tag
+      |-> m_decision_t1 == t1_of_entry[m_decision_tag[3:0]]);
 
   // A MARK PAIRS ONCE: a slot that paired is removed, and pairs again only
   // after a new mark is written into it.

@@ -12,14 +12,9 @@ SPLIT    := each
 TIMEOUT  := 900
 RANDOM_START = $(sort $(basename $(notdir $(wildcard rtl/twt/*.v)))) skd_fifo
 
-# The calibration cases run 2^12 and 2^14 epochs. The port checker keeps a
-# table of 65,536 t1 values per port, which takes the model to about 2,000
-# cycles a second, so these two cases run without it. Every exchange is
-# still compared with the model, and the checked variant runs the port
-# checker on the other cases.
+# The calibration cases run 2^12 and 2^14 epochs in a variant of their own.
 ifeq ($(VARIANT),stat)
 TEST_MODULE := test_twt_stat_long
-CHECKERS    := $(filter-out dv/checkers/skd_twt_port_%,$(CHECKERS))
 endif
 
 # Shared event counters and their checker
