@@ -1,12 +1,6 @@
 TOPLEVEL := skd_twt
-SOURCES  := rtl/common/skd_fifo.v rtl/common/skd_event_counter.v \
-            rtl/tsc/skd_tsc_key.v rtl/twt/skd_twt_crc.v rtl/twt/skd_twt_tadd.v \
-            rtl/twt/skd_twt_tcmp.v rtl/twt/skd_twt_tx.v rtl/twt/skd_twt_rx.v \
-            rtl/twt/skd_twt_bound.v rtl/twt/skd_twt_markq.v rtl/twt/skd_twt_pair.v \
-            rtl/twt/skd_twt_port.v rtl/twt/skd_twt_engine_delay.v rtl/twt/skd_twt_engine_diff.v \
-            rtl/twt/skd_twt_engine_add.v rtl/twt/skd_twt_engine_mul.v rtl/twt/skd_twt_engine_sample.v \
-            rtl/twt/skd_twt_engine.v rtl/twt/skd_twt_link.v rtl/twt/skd_twt_cal_parts.v \
-            rtl/twt/skd_twt_cal.v rtl/twt/skd_twt_regs.v rtl/twt/skd_twt.v
+SOURCES  := rtl/common/skd_fifo.v rtl/common/skd_event_counter.v rtl/tsc/skd_tsc_key.v \
+            $(sort $(wildcard rtl/twt/*.v))
 CHECKERS := dv/checkers/skd_fifo_checker.sv \
             dv/checkers/skd_common_bind.sv \
             dv/checkers/skd_event_counter_checker.sv dv/checkers/skd_common_counter_bind.sv \
