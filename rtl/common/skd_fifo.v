@@ -37,9 +37,8 @@ module skd_fifo #(
     reg                full_reg;
     reg                empty_reg;
 
-    wire               push = s_valid & s_ready;
-    wire               pop = m_valid & m_ready;
     wire               store = s_valid & ~full_reg;
+    wire               take = ~empty_reg & m_ready;
 
     // HANDSHAKES
     // Both sides are held off during reset so that no transfer is taken
@@ -61,7 +60,8 @@ module skd_fifo #(
 
     // POINTERS AND LEVEL
     // A pointer at DEPTH - 1 steps back to 0, so the depth need not be a
-    // power of two.
+    // power of two. Out of reset a push is a store and a pop a take, so the
+    // reset terms of the handshakes stay off the pointer and level adders.
     always @(posedge clk) begin
         if (rst) begin
             wr_ptr_reg <= {ADDR_W{1'b0}};
@@ -70,17 +70,17 @@ module skd_fifo #(
             full_reg   <= 1'b0;
             empty_reg  <= 1'b1;
         end else begin
-            if (push) begin
+            if (store) begin
                 wr_ptr_reg <= (wr_ptr_reg == LAST) ? {ADDR_W{1'b0}} : wr_ptr_reg + 1'b1;
             end
-            if (pop) begin
+            if (take) begin
                 rd_ptr_reg <= (rd_ptr_reg == LAST) ? {ADDR_W{1'b0}} : rd_ptr_reg + 1'b1;
             end
-            if (push & ~pop) begin
+            if (store & ~take) begin
                 level_reg <= level_reg + 1'b1;
                 full_reg  <= (level_reg == ONE_LEFT);
                 empty_reg <= 1'b0;
-            end else if (pop & ~push) begin
+            end else if (take & ~store) begin
                 level_reg <= level_reg - 1'b1;
                 full_reg  <= 1'b0;
                 empty_reg <= (level_reg == {{ADDR_W{1'b0}}, 1'b1});
