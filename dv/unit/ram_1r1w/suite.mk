@@ -6,7 +6,7 @@ VARIANTS  := flops flops_history flops_results_small macros_history macros_strea
              macros_payload macros_payload_small macros_results
 
 # Sizes of the design's instances, large and small builds: skd_tod history
-# 128x94, skd_tsc payload 115x184 and 67x184, skd_avar results 68x64 and
+# 128x94, skd_tsc payload 131x186 and 75x186, skd_avar results 68x64 and
 # 44x64, skd_csr stream 64x128.
 ifeq ($(VARIANT),flops)
 PARAMS := DEPTH=24 WIDTH=10 ADDR_W=5
@@ -31,11 +31,11 @@ PARAMS  := DEPTH=300 WIDTH=40 ADDR_W=9
 DEFINES := SKD_RAM_MACROS
 endif
 ifeq ($(VARIANT),macros_payload)
-PARAMS  := DEPTH=115 WIDTH=184 ADDR_W=7
+PARAMS  := DEPTH=131 WIDTH=186 ADDR_W=8
 DEFINES := SKD_RAM_MACROS
 endif
 ifeq ($(VARIANT),macros_payload_small)
-PARAMS  := DEPTH=67 WIDTH=184 ADDR_W=7
+PARAMS  := DEPTH=75 WIDTH=186 ADDR_W=7
 DEFINES := SKD_RAM_MACROS
 endif
 ifeq ($(VARIANT),macros_results)
