@@ -11,9 +11,10 @@ ALL_SUITES  := $(addprefix unit-,$(UNIT_SUITES)) $(addprefix top-,$(TOP_SUITES))
 
 # The suites with the longest runs start first, so that make -j does not
 # end on one of them while the other cores wait. The ensemble-time case of
-# top-stat_ensemble and the unit suites that run in one piece (tod, gref)
-# have the longest single runs.
-FIRST_SUITES := top-stat_ensemble unit-tod top-ens_reset top-interval top-stat_allan unit-lbk \
+# top-stat_ensemble, the statistical cases of the fiber unit and the unit
+# suites that run in one piece (tod, gref) have the longest single runs.
+FIRST_SUITES := top-stat_ensemble unit-twt_stat top-fiber unit-tod top-ens_reset top-interval \
+    top-stat_allan unit-lbk unit-twt unit-twt_port \
     unit-gref top-ref top-stat_servo top-loop unit-ens unit-alu top-axil top-wrap \
     top-reset_cycle unit-srv top-time top-cal top-stamp unit-avar unit-pm unit-dnl unit-tsc \
     top-phase top-lbk
