@@ -101,6 +101,7 @@ class CalBench:
         self.model = CalModel()
         self.cycle = 0
         self.in_engine = []  # (return cycle, value)
+        self.last_return = -1  # no sample returned yet
         self.events = dict(sample=0, reject=0, done=0, restart=0)
         self.take_next = False
         self.errors = []
