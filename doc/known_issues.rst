@@ -3,8 +3,9 @@ Known issues
 
 Each entry names a failing or missing check, a missed target or a
 limitation, with its reason and what a user of the block does about it. The
-first three sections are limits of the verification and of the layout runs,
-and none of them changes what the block does. The limitations that a user
+failing tests come first, then the open items of the fiber ports. The next
+two sections are limits of the layout runs and of the verification, and
+none of them changes what the block does. The limitations that a user
 of the block meets are in the last section. A test or mutant named here
 still runs and is reported. The failure that a test's entry quotes does not
 fail its make target, and any other failure of the test does. A formal task
@@ -62,6 +63,60 @@ the listed one is not seen.
   so does the round trip with B 3e-7 off A
   (``test_interval_1ms_round_trip_loop_slow_b``, ensemble time within
   0.0000008 ps of the model).
+
+Fiber ports
+-----------
+
+The fiber ports are in the RTL of both builds and pass their unit and
+top-level suites. The release runs of version 1.1 are not done yet, and
+these items stand until they are:
+
+- ``make synth``: the large build misses the clock by 140.9 ps at 107
+  endpoints on the tree of record. The worst paths run from the operand
+  select of a fiber port's calibration adder into its first part sum
+  (``u_twt.g_port[*].u_cal``), from ``skd_pm``'s reference and B-edge
+  stages, and in the sequencer's register file, which this release did not
+  change. ``make synth-small`` meets the clock (worst path +34.1 ps). Two
+  rounds of fixes were made (the fiber unit pipelined to +92.6 ps as its
+  own top, the link mark's target stages taken out of reset, the B edge's
+  age taken from a local copy of the count, the FIFO's adders kept off the
+  reset) and four runs of the large build gave -84.2, -140.9, -140.9 and
+  -180.2 ps (the last at high effort), each with its worst paths in other
+  units. The block roughly doubled (545,141 cells and 147,648 registers
+  against 266,478 and 67,163), and most failing paths come from the reset
+  input or from selects of wide muxes, whose buffer trees grew with it. We
+  take this as the miss after two attempts. The next step is a registered
+  reset tree per unit and registered operand selects in the calibration
+  adder, with the layout of the changed units.
+- ``make pnr`` and both whole-build layouts were not run on the RTL of
+  this change. ``skd_twt`` is in the unit list of ``make pnr`` but has not
+  been laid out, and the changed units (``skd_tsc``, ``skd_tod``,
+  ``skd_dnl``, ``skd_lbk``, ``skd_pm``, ``skd_csr``) were laid out only in
+  their release 1.0 form.
+- The pairing of replies with table entries and marks is model-checked
+  (``make model``, outside CI, formal/model/README.rst), but no SymbiYosys
+  proof covers ``skd_twt`` or the delivery bound, and ``make gate`` was not
+  run on a netlist with the fiber ports.
+- ``skd_twt`` holds its tables in flip-flops, about 72,000 registers. Each
+  table is under the RAM wrapper's 4,096-bit threshold, and the four ports
+  read and write their tables in the same cycles (time-transfer notes,
+  "Storage"). The plan's one shared RAM of the outstanding exchanges would
+  need four reads and writes a cycle.
+- The protocol model's counterexample P3 (our mark writing the table entry
+  that a decision reads in the same cycle) has no test. The message model
+  runs with a 2-entry table and 2-bit tags, because the 4-entry form ran
+  past five minutes.
+- ``top-fiber`` loads the fiber channels' code-density tables from the
+  model instead of running a live calibration of 2^16 hits (about three
+  million cycles), and runs loopback on port 0's channel only. Code-density
+  calibration of every channel is measured by ``unit-dnl``.
+- A reply queue of 2 entries holds every reply at the rated load only while
+  WIN_BEFORE + WIN_AFTER stays below the interval less a reply frame and
+  the delivery bound's lag (time-transfer notes, "One exchange"). With the
+  full 65,535 ns windows at a 10 us interval, replies can be dropped and
+  counted in QUEUE_FULL.
+- An exchange still in the engine when its port is disabled is published
+  if the port is enabled again within about 20 cycles.
 
 Layout and timing
 -----------------

@@ -36,8 +36,43 @@ estimates wires from fan-out. The synthesis tool also gives its own
 estimate of the layout, with placed wires and the clock tree, and we quote
 both.
 
-The figures below are from the design as it stands, with the figures of
-the same report before the closure work on area and timing beside them.
+With the fiber ports
+~~~~~~~~~~~~~~~~~~~~
+
+The fiber ports roughly double the block. On the present tree the large
+build misses the clock and the small build meets it:
+
+=================================  ============  ============
+Figure                             large         small
+=================================  ============  ============
+Cells                              545,141       355,108
+Registers                          147,648       98,588
+Cell area                          120,790 um^2  70,289 um^2
+Setup WNS, report                  -140.9 ps     0.0 ps
+Setup TNS, report                  -4,207.8 ps   0.0 ps
+Failing endpoints, report          107           0
+Worst slack, report                -140.9 ps     +34.1 ps
+Setup slack, layout estimate       +14 ps        +62 ps
+=================================  ============  ============
+
+Both were measured by ``make synth`` and ``make synth-small``. The large
+build's worst paths run from the operand select of a fiber port's
+calibration adder into its first part sum (``u_twt.g_port[*].u_cal``, down
+to -140.9 ps), from ``skd_pm``'s reference stage (-94.9 ps) and in the
+sequencer's register file (-48.4 ps), which this change did not touch. Runs
+of earlier trees of this change gave -84.2 ps (worst paths from ``rst``
+into the capture unit's group FIFO and the sawtooth FIFO) and, at high
+effort, -180.2 ps, each with its worst paths in other units. The fiber unit
+alone, synthesized as its own top by ``make pnr-synth-skd_twt``, meets the
+clock with +92.6 ps. Most failing paths start at ``rst`` or at the select
+of a wide mux, whose buffer trees grew with the block. The miss is listed in
+the known issues.
+
+Release 1.0
+~~~~~~~~~~~
+
+The figures below are from release 1.0, with the figures of the same
+report before the closure work on area and timing beside them.
 
 =================================  =============  ============  ============
 Figure                             large, before  large         small
