@@ -49,6 +49,7 @@ class UnitBench:
         self.cycles = Cycles(dut)
         self.tod = TimeOfDay()
         self.model = TwtModel(self.n_fib)
+        self.model_cycle = -1           # last cycle the model has decided
         self.our_stamp_noise = our_stamp_noise_ps
         self.our_gnss_noise = our_gnss_noise_ps
         self.our_usable = True
@@ -113,27 +114,22 @@ class UnitBench:
         return epoch * EPOCH_CYCLES
 
     # MODEL IN CYCLE ORDER
-    @staticmethod
-    def _due_cycle(reply, win_after):
-        # First cycle whose bound is past T_sof + WIN_AFTER.
-        end_fine = tod_to_fine(reply["t_sof"]) + win_after * 65536
-        low = max(0, int(end_fine * 3 // 409600) - 2)
-        while tod_of_cycle(low) <= end_fine:
-            low += 1
-        return low + BOUND_LAG
-
     def catch_up(self, cycle):
-        # Decisions due at or before this cycle, in order.
-        while True:
-            due = []
-            for port in self.model.ports:
-                if port.enabled and port.replies:
-                    reply = port.replies[0]
-                    due.append(self._due_cycle(reply, reply.get("win_after",
-                                                                port.settings["win_after"])))
-            if not due or min(due) > cycle:
-                return
-            self.model.decide(self.now(min(due)))
+        # The model decides in cycle order and is stepped through every cycle
+        # from a waiting reply's checks on, because a reply is decided a set
+        # number of cycles after the first bound that passes it.
+        step = self.model_cycle + 1
+        while step <= cycle:
+            checked = [reply["checked"] for port in self.model.ports if port.enabled
+                       for reply in port.replies]
+            if not checked:
+                break
+            step = max(step, min(checked))
+            if step > cycle:
+                break
+            self.model.decide(self.now(step))
+            step += 1
+        self.model_cycle = max(self.model_cycle, cycle)
 
     # EVENTS
     def at(self, cycle, action, late=False):
