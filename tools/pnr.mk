@@ -15,7 +15,7 @@ PNR_TOP_CORES ?= 6
 
 # Smallest first, so that the flow is proven early.
 PNR_UNITS ?= skd_csr skd_ens skd_avar skd_pm skd_dnl skd_srv skd_gref skd_alu \
-             skd_lbk skd_tod skd_tsc
+             skd_lbk skd_tod skd_tsc skd_twt
 
 # WHOLE BUILDS
 # A build laid out whole goes to build/pnr/top-BUILD with the top as its
