@@ -1,10 +1,11 @@
 import random
-import zlib
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
+import station
 from testbench import reset, start_clock, start_watchdog
+from timebase import signed
 
 FINE_NS = 1 << 16
 FINE_SEC = 10**9 * FINE_NS
@@ -37,25 +38,12 @@ def to_time(fine):
     return ((sec % (1 << 48)) << 46) | (ns << 16) | frac
 
 
-def time_bytes(fine):
-    t = to_time(fine)
-    return (t >> 46).to_bytes(6, "big") + ((t >> 16) & ((1 << 30) - 1)).to_bytes(4, "big") + \
-        (t & 0xFFFF).to_bytes(2, "big")
-
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
 def saturate(value):
     return max(-D_MAX, min(D_MAX, value))
 
 
 def reply_frame(tag, t2, t3, rtag, gs, status=0x01, gen=0, rgen=0):
-    body = bytes([0x52, status]) + tag.to_bytes(2, "big") + time_bytes(t2) + time_bytes(t3) + \
-        bytes([gen]) + rtag.to_bytes(2, "big") + bytes([1, rgen]) + (gs & MASK64).to_bytes(8, "big")
-    return body + zlib.crc32(body).to_bytes(4, "little")
+    return station.reply_frame(status, tag, t2, t3, gen, rtag, 1, rgen, gs)
 
 
 class Station:
