@@ -78,9 +78,10 @@ these items stand until they are:
   stages, and in the sequencer's register file, which this release did not
   change. ``make synth-small`` meets the clock (worst path +34.1 ps). Two
   rounds of fixes were made (the fiber unit pipelined to +92.6 ps as its
-  own top, the link mark's target stages taken out of reset, the B edge's
-  age taken from a local copy of the count, the FIFO's adders kept off the
-  reset) and four runs of the large build gave -84.2, -140.9, -140.9 and
+  own top, the link mark's target stages taken out of reset, the FIFO's
+  adders kept off the reset). A local copy of the count for the B edge's age
+  was tried and taken out again, because synthesis merged it with the
+  shared count and the netlist did not change. Four runs of the large build gave -84.2, -140.9, -140.9 and
   -180.2 ps (the last at high effort), each with its worst paths in other
   units. The block roughly doubled (545,141 cells and 147,648 registers
   against 266,478 and 67,163), and most failing paths come from the reset

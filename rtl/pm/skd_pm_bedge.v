@@ -58,20 +58,6 @@ module skd_pm_bedge (
     end
   end
 
-  // LOCAL COARSE COUNT
-  // A copy of coarse_count, kept one ahead of the count of the cycle before,
-  // because the shared count has too many loads for the age subtract to
-  // meet the clock behind it. Both are zero in the first cycle after reset.
-  reg [`SKD_COARSE_W-1:0] count_copy_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      count_copy_reg <= {`SKD_COARSE_W{1'b0}};
-    end else begin
-      count_copy_reg <= coarse_count + 1'b1;
-    end
-  end
-
   // STAGE 1: AGE AND RESIDUE
   reg              b1_valid_reg;
   reg [      31:0] b1_age_reg;
@@ -85,7 +71,7 @@ module skd_pm_bedge (
     end else begin
       b1_valid_reg <= bedge_take;
     end
-    b1_age_reg     <= count_copy_reg - s_bedge_coarse;
+    b1_age_reg     <= coarse_count - s_bedge_coarse;
     b1_residue_reg <= residue_reg;
     b1_fine_reg    <= s_bedge_fine;
     b1_latency_reg <= s_bedge_latency;
