@@ -94,7 +94,7 @@ module skd_csr_stream #(
   // Issue a read only while the output stage has room for it and for the read
   // already in flight, so the output FIFO never refuses a word.
   assign read_issue = (ram_count_reg != {COUNT_W{1'b0}}) &&
-                      ({1'b0, out_level} + {{OUT_LEVEL_W{1'b0}}, read_pending_reg} < OUT_DEPTH[OUT_LEVEL_W:0] - 1'b1);
+                      ({1'b0, out_level} + {{OUT_LEVEL_W{1'b0}}, read_pending_reg} < OUT_DEPTH[OUT_LEVEL_W:0]);
 
   skd_ram_1r1w #(
       .DEPTH (DEPTH),

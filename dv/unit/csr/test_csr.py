@@ -454,3 +454,55 @@ async def test_reset_in_mid_traffic(dut):
     assert await host.read(0x02C) == (0, OKAY)
     assert await host.read(0x024) == (0, OKAY)
     assert await host.read(0x000) == (BLOCK_ID, OKAY)
+
+
+STREAM_FIFO_RECORDS = 64
+STREAM_OUT_RECORDS = 4
+RECORD_SPACING = 8
+
+
+@cocotb.test()
+async def test_stream_holds_fifo_and_output_stage(dut):
+    host, _ = await start(dut, seed=12, cycles=4000)
+    rng = random.Random(120)
+    capacity = STREAM_FIFO_RECORDS + STREAM_OUT_RECORDS
+    extra = 2
+    times = []
+    for index in range(capacity + extra):
+        ns = index * 1000 + rng.randrange(1000)
+        times.append((5 << 46) | (ns << 16) | rng.getrandbits(16))
+
+    # Offer with the sink stalled from reset
+    for time in times:
+        await FallingEdge(dut.clk)
+        dut.s_rec_valid.value = 1
+        dut.s_rec_time.value = time
+        dut.s_rec_channel.value = 0
+        dut.s_rec_flags.value = 0
+        await FallingEdge(dut.clk)
+        dut.s_rec_valid.value = 0
+        for _ in range(RECORD_SPACING - 2):
+            await FallingEdge(dut.clk)
+
+    assert await host.read(0x024) == (capacity, OKAY), "STREAM_LEVEL with the sink stalled"
+    assert await host.read(0x028) == (extra, OKAY), "STREAM_DROPS with the sink stalled"
+    assert await host.read(0x02C) == (len(times), OKAY)
+
+    # Drain
+    # The sink samples after the falling edge, where the handshake that the
+    # next rising edge takes is already settled.
+    await FallingEdge(dut.clk)
+    dut.m_axis_tready.value = 1
+    received = []
+    for _ in range(2 * capacity):
+        await ReadOnly()
+        if int(dut.m_axis_tvalid.value):
+            received.append(int(dut.m_axis_tdata.value))
+        await FallingEdge(dut.clk)
+
+    assert len(received) == capacity, f"{len(received)} records left the stream"
+    for seq, word in enumerate(received):
+        assert word >> 112 == seq, f"record {seq} has sequence {word >> 112}"
+        assert word & ((1 << 94) - 1) == times[seq], f"time of record {seq}"
+        assert (word >> 94) & ((1 << 18) - 1) == 0, f"channel, flags or zero bits of record {seq}"
+    assert await host.read(0x024) == (0, OKAY)
