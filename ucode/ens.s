@@ -21,6 +21,7 @@
 .equ    EN_DROP, 6
 .equ    EN_FLAGS, 7
 .equ    EN_DEFAULT, 8
+.equ    EN_DROP_EVENT, 9
 .equ    EN_AV_INTERVAL, 0x304
 .equ    EN_AV_TAU0, 0x308
 .equ    EN_AV_PAIRS0, 0x406
@@ -307,14 +308,16 @@ ens_drop:
         mov     dropa, dropn
         li      acta, 0
         ori     flaga, flaga, 8
+        st      r0, EN_A+EN_DROP_EVENT
 ens_drop_b:
         nop     2
         beqz    r4, ens_reweigh
         mov     dropb, dropn
         li      actb, 0
         ori     flagb, flagb, 8
+        st      r0, EN_B+EN_DROP_EVENT
 ens_reweigh:
-        nop     2
+        nop     1
         call    ens_weights
 
         ; ensemble phase

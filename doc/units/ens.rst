@@ -264,9 +264,14 @@ and a bound checker asserts that the check never fails.
 Drops
 -----
 
-``member_drop`` pulses for one cycle, one cycle after the program writes a
-nonzero drop count to a member whose count was zero, and that member's drop
-counter increments. Counters saturate and clear on any write.
+The program writes the drop-event word of a member (block word 9) for every
+drop that it decides in step 7. ``member_drop`` pulses for one cycle, one
+cycle after that write, and the member's counter in DROPS increments. A drop
+is counted this way also when the stored count does not change, as in the
+run whose countdown ends an earlier drop or with DROP_EPOCHS at 1, because
+the program counts down in its registers and stores only the count that the
+run ends with. A write of the drop count raises no event. The counters
+saturate, and a host write clears them.
 
 Load/store map
 --------------
@@ -307,6 +312,7 @@ block    access   content
 7        R/W      flags: bit 0 last reading known, bit 1 last GNSS reading
                   valid, bit 2 unavailable this epoch, bit 3 stepped this epoch
 8        R        DEFAULT_AVAR_j in force
+9        W        drop event, a write of any value counts one drop of member j
 ======== ======== ============================================================
 
 Program section

@@ -60,6 +60,7 @@ module skd_ens #(
   localparam [3:0] W_DROP = 4'd6;
   localparam [3:0] W_FLAGS = 4'd7;
   localparam [3:0] W_DEFAULT = 4'd8;
+  localparam [3:0] W_DROP_EVENT = 4'd9;  // write only, counts one drop
 
   // member flag bits
   localparam F_UNAVAILABLE = 2;
@@ -189,8 +190,7 @@ module skd_ens #(
       assign flags[FLAG_W*j+:FLAG_W] = flags_reg;
       assign dropped[j] = |drop_reg;
       assign unavailable[j] = flags_reg[F_UNAVAILABLE];
-      assign new_drop[j] = write && (ls_word == W_DROP) && !(|drop_reg) &&
-          (|s_ls_wdata[DROP_W-1:0]);
+      assign new_drop[j] = write && (ls_word == W_DROP_EVENT);
       assign member_words[DATA_W*j+:DATA_W] = word;
     end
   endgenerate

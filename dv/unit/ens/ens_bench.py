@@ -21,7 +21,7 @@ LS_STATUS = 0x209
 LS_SCRATCH0 = 0x20A
 LS_SCRATCH1 = 0x20B
 W_WEIGHT, W_FREQ, W_FREQ_GNSS, W_REF_LAST, W_GNSS_LAST, W_VARIANCE, W_DROP, W_FLAGS, \
-    W_DEFAULT = range(9)
+    W_DEFAULT, W_DROP_EVENT = range(10)
 MEMBER_WIDTHS = [31, 64, 64, 64, 64, 64, 16, 4]
 
 # host registers
@@ -116,11 +116,10 @@ class EnsStateModel:
         elif 0x210 <= addr < 0x210 + 16 * self.members:
             j, word = (addr - 0x210) >> 4, addr & 15
             if word < 8:
-                value = data & ((1 << MEMBER_WIDTHS[word]) - 1)
-                if word == W_DROP and value and not self.state[j][W_DROP]:
-                    self.drop_counts[j] = min(self.drop_counts[j] + 1, 0xFFFFFFFF)
-                    self.drop_events += 1
-                self.state[j][word] = value
+                self.state[j][word] = data & ((1 << MEMBER_WIDTHS[word]) - 1)
+            elif word == W_DROP_EVENT:
+                self.drop_counts[j] = min(self.drop_counts[j] + 1, 0xFFFFFFFF)
+                self.drop_events += 1
         return addr == LS_CHECK
 
     def host_read(self, offset):

@@ -6,8 +6,8 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from ens_bench import (CONFIG, LS_CHECK, LS_DAC_LAST, LS_PHASE, LS_SCRATCH0, LS_SCRATCH1,
                        LS_STATUS, R_CHECK_SUM, R_DEFAULT, R_DROPS, R_MEMBER, R_PHASE_HI,
-                       R_PHASE_LO, R_STATUS, R_WEIGHT_ERRORS, W_DEFAULT, W_DROP, W_FLAGS,
-                       W_WEIGHT, WEIGHT_ONE, EnsBench, member_word)
+                       R_PHASE_LO, R_STATUS, R_WEIGHT_ERRORS, W_DEFAULT, W_DROP,
+                       W_DROP_EVENT, W_FLAGS, W_WEIGHT, WEIGHT_ONE, EnsBench, member_word)
 from testbench import start_watchdog
 
 # The injection build keeps every checker property except the exact weight
@@ -31,6 +31,8 @@ def legal_weights(rng, members, inactive):
 async def write_members(bench, rng, inactive):
     for j in range(bench.members):
         drop = rng.randrange(1, 5) if j in inactive else 0
+        if drop and rng.random() < 0.5:
+            await bench.ls_write(member_word(j, W_DROP_EVENT), rng.getrandbits(64))
         await bench.ls_write(member_word(j, W_DROP), drop)
         await bench.ls_write(member_word(j, W_FLAGS), rng.randrange(4))
     for j, weight in enumerate(legal_weights(rng, bench.members, inactive)):
@@ -72,8 +74,9 @@ if not INJECT:
         await bench.reg(R_PHASE_LO)
         await bench.reg(R_PHASE_HI)
         await bench.reg(R_WEIGHT_ERRORS)
-        # unused words read zero
-        for addr in (0x20C, 0x20F, member_word(0, 9), member_word(bench.members, 0), 0x2FF):
+        # unused and write-only words read zero
+        for addr in (0x20C, 0x20F, member_word(0, W_DROP_EVENT), member_word(bench.members, 0),
+                     0x2FF):
             await bench.ls_read(addr)
 
     @cocotb.test()
@@ -98,11 +101,11 @@ if not INJECT:
             await bench.ls_read(word)
         for j in range(bench.members):
             await bench.ls_read(member_word(j, W_DEFAULT))
-        # drop counters count new drops only, and clear on any write
-        for _ in range(3):
-            await bench.ls_write(member_word(0, W_DROP), 4)
-            await bench.ls_write(member_word(0, W_DROP), 3)
-            await bench.ls_write(member_word(0, W_DROP), 0)
+        # drop counters count event writes of any value, never count writes,
+        # and clear on any write
+        for count in (4, 1, 1, 0):
+            await bench.ls_write(member_word(0, W_DROP), count)
+            await bench.ls_write(member_word(0, W_DROP_EVENT), count)
         await bench.reg(R_DROPS)
         await bench.reg(R_DROPS, 1234)
         await bench.reg(R_DROPS)
