@@ -338,10 +338,10 @@ Tests
 -----
 
 ``make unit-ens`` runs the unit with the program on the sequencer, drives
-the Allan unit with it, and compares every epoch's x0, weights and drop
-counts with the float64 model (``dv/model/ensemble.py``). x0 must stay
-within 1 ps of the model. The cases that concern the interval and the floor
-are these:
+the Allan unit with it, and compares every epoch's x0, weights, drop
+counts, DROPS and ``member_drop`` pulses with the float64 model
+(``dv/model/ensemble.py``). x0 must stay within 1 ps of the model. The cases
+that concern the interval, the floor and the drops are these:
 
 - ``interval_change_10us_to_1ms``, 120 epochs at 10 us and 80 at 1 ms with
   B 1e-7 off A. No member is dropped.
@@ -354,6 +354,9 @@ are these:
   weights left the model's.
 - ``step_in_b_with_cap`` and ``step_in_b_at_reset_floor``, where a
   frequency step of 1e-8 in B must drop B alone, in the epoch of the model.
+- ``redrop_as_drop_ends`` (DROP_EPOCHS 6) and ``redrop_at_drop_epochs_1``,
+  where B steps by 1e-4 at 10 us and is dropped again in the run whose
+  countdown ends its drop.
 
 In the last CI run the worst error of x0 was 0.0145 ps in
 ``interval_change_10us_to_1s`` and below 1e-5 ps in every other case. The

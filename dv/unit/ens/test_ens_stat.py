@@ -47,7 +47,7 @@ async def count_pulses(clk, signal, counts):
 
 
 async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity=None,
-              intervals=None, bin_ns=None):
+              intervals=None, bin_ns=None, drop_epochs=64):
     """intervals: the interval in force from each epoch's tick, in us. The
     change is signalled at the first tick of a new interval, and x_AG takes
     its origin at the tick after it, as in the phase measurement. bin_ns
@@ -58,10 +58,11 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
     await bench.start(gain=GAIN, dac_base=DAC_BASE)
     await bench.reg(WINDOW_ENS, 0x000, cap)
     await bench.reg(WINDOW_ENS, 0x010, min_pairs)
+    await bench.reg(WINDOW_ENS, 0x00C, drop_epochs)
     if floor is not None:
         await bench.reg(WINDOW_AVAR, 0x008, f32_bits(floor))
-    config = EnsembleConfig(cap=cap, min_pairs=min_pairs, efc_gain=GAIN * 2.0**-64,
-                            dac_base=DAC_BASE)
+    config = EnsembleConfig(cap=cap, min_pairs=min_pairs, drop_epochs=drop_epochs,
+                            efc_gain=GAIN * 2.0**-64, dac_base=DAC_BASE)
     reference = Ensemble(config, interval_us)
     rng = np.random.default_rng(77)
     x_ag, x_bg, x_ab = sources
@@ -99,6 +100,10 @@ async def run(dut, interval_us, cap, sources, floor=None, min_pairs=32, validity
         assert sum(weights) == expected_sum, f"epoch {epoch}: weights {weights}"
         assert await bench.reg(WINDOW_ENS, 0x018) >> 16 & 1 == 0, "weight-sum error flagged"
         assert drop == reference.drop, f"epoch {epoch}: drops {drop}, model {reference.drop}"
+        counts = [await bench.reg(WINDOW_ENS, 0x060 + 4 * j) for j in range(2)]
+        assert counts == reference.drops, f"epoch {epoch}: DROPS {counts}, model {reference.drops}"
+        assert len(pulses) == sum(reference.drops), \
+            f"epoch {epoch}: {len(pulses)} member_drop pulses, model {sum(reference.drops)} drops"
         for got, want in zip(weights, reference.w):
             assert abs(got - want) <= 4, f"epoch {epoch}: weights {weights}, model {reference.w}"
         drops.append((weights, drop))
@@ -235,6 +240,44 @@ async def coast_without_gnss(dut):
     weights, drop = history[step_at + 1]
     assert weights == [0, 0] and drop[0] > 0 and drop[1] > 0, f"no coast: {weights} {drop}"
     assert pulses == 2, f"{pulses} member_drop pulses"
+
+
+def stepped_b(epochs, step_at, seed):
+    """A free of noise, B stepping by 1e-4 after step_at, 20 ps on GNSS."""
+    rng = np.random.default_rng(seed)
+    n = np.arange(epochs)
+    gnss = white_pm(rng, epochs, 0.02)
+    a = np.zeros(epochs)
+    b = np.where(n > step_at, (n - step_at) * 1e-4 * 1e4, 0.0)
+    return a - gnss, b - gnss, a - b
+
+
+@cocotb.test()
+async def redrop_as_drop_ends(dut):
+    """DROP_EPOCHS 6 and a step of 1e-4 in B at 10 us: GNSS drops B, and in
+    the run whose countdown ends that drop B fails the step test again and
+    is dropped over a stored count of 1. Each drop counts in DROPS[1] and
+    pulses member_drop."""
+    epochs = 26
+    start_watchdog(dut.clk, epochs * 4000 + 10000)
+    bench, history, pulses = await run(dut, 10, ONE, stepped_b(epochs, 10, 41), drop_epochs=6)
+    counts = [drop[1] for _, drop in history]
+    redrops = [epoch for epoch in range(1, epochs) if counts[epoch] == 6 and counts[epoch - 1] == 1]
+    assert redrops, f"no drop over a stored count of 1: {counts}"
+    assert pulses == 2, f"{pulses} member_drop pulses"
+    assert [await bench.reg(WINDOW_ENS, 0x060 + 4 * j) for j in range(2)] == [0, 2]
+
+
+@cocotb.test()
+async def redrop_at_drop_epochs_1(dut):
+    """DROP_EPOCHS 1 and the same step: B is dropped in every run until its
+    re-estimated frequency passes, each time over a stored count of 1."""
+    epochs = 22
+    start_watchdog(dut.clk, epochs * 4000 + 10000)
+    bench, history, pulses = await run(dut, 10, ONE, stepped_b(epochs, 10, 41), drop_epochs=1)
+    counts = [drop[1] for _, drop in history]
+    assert counts.count(1) >= 3, f"B dropped in fewer than three runs: {counts}"
+    assert pulses == counts.count(1), f"{pulses} member_drop pulses for {counts}"
 
 
 def spans(intervals):
