@@ -264,9 +264,14 @@ and a bound checker asserts that the check never fails.
 Drops
 -----
 
-``member_drop`` pulses for one cycle, one cycle after the program writes a
-nonzero drop count to a member whose count was zero, and that member's drop
-counter increments. Counters saturate and clear on any write.
+The program writes the drop-event word of a member (block word 9) for every
+drop that it decides in step 7. ``member_drop`` pulses for one cycle, one
+cycle after that write, and the member's counter in DROPS increments. A drop
+is counted this way also when the stored count does not change, as in the
+run whose countdown ends an earlier drop or with DROP_EPOCHS at 1, because
+the program counts down in its registers and stores only the count that the
+run ends with. A write of the drop count raises no event. The counters
+saturate, and a host write clears them.
 
 Load/store map
 --------------
@@ -307,6 +312,7 @@ block    access   content
 7        R/W      flags: bit 0 last reading known, bit 1 last GNSS reading
                   valid, bit 2 unavailable this epoch, bit 3 stepped this epoch
 8        R        DEFAULT_AVAR_j in force
+9        W        drop event, a write of any value counts one drop of member j
 ======== ======== ============================================================
 
 Program section
@@ -332,10 +338,10 @@ Tests
 -----
 
 ``make unit-ens`` runs the unit with the program on the sequencer, drives
-the Allan unit with it, and compares every epoch's x0, weights and drop
-counts with the float64 model (``dv/model/ensemble.py``). x0 must stay
-within 1 ps of the model. The cases that concern the interval and the floor
-are these:
+the Allan unit with it, and compares every epoch's x0, weights, drop
+counts, DROPS and ``member_drop`` pulses with the float64 model
+(``dv/model/ensemble.py``). x0 must stay within 1 ps of the model. The cases
+that concern the interval, the floor and the drops are these:
 
 - ``interval_change_10us_to_1ms``, 120 epochs at 10 us and 80 at 1 ms with
   B 1e-7 off A. No member is dropped.
@@ -348,6 +354,9 @@ are these:
   weights left the model's.
 - ``step_in_b_with_cap`` and ``step_in_b_at_reset_floor``, where a
   frequency step of 1e-8 in B must drop B alone, in the epoch of the model.
+- ``redrop_as_drop_ends`` (DROP_EPOCHS 6) and ``redrop_at_drop_epochs_1``,
+  where B steps by 1e-4 at 10 us and is dropped again in the run whose
+  countdown ends its drop.
 
 In the last CI run the worst error of x0 was 0.0145 ps in
 ``interval_change_10us_to_1s`` and below 1e-5 ps in every other case. The
