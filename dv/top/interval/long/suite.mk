@@ -8,4 +8,6 @@ TIMEOUT  := 7200
 # B starts 3e-6 off A with its frequency at zero, and the model drops it in
 # the seventh epoch, the first on measured variances, as the design does. B
 # then holds no weight at either change, so the case's own check fails.
+ifeq ($(VARIANT),small)
 KNOWN_FAIL := test_interval_1ms_round_trip_loop
+endif
