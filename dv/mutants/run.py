@@ -214,23 +214,29 @@ def main():
                 for row, outcome in zip(rows, outcomes)]
 
     # A survivor named in the known issues is reported as such and does not
-    # fail the target, as for tests. It still counts as a survivor.
+    # fail the target, as for tests. It still counts as a survivor, and it
+    # counts against the limit of waivers together with the waived rows.
     listed = KNOWN_ISSUES.read_text() if KNOWN_ISSUES.exists() else ""
     tally = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0, "not run": 0}
-    known = 0
+    known = set()
     for row, (status, detail) in zip(rows, outcomes):
         if status == "survived" and row["name"] in waived:
             status, detail = "waived", "equivalent, see waivers.rst"
         if status == "survived" and re.search(rf"\bMutant {row['name']}\b", listed):
-            known += 1
+            known.add(row["name"])
             detail = "listed in the known issues"
         tally[status] += 1
         label = "proved equivalent" if status == "equivalent" else status
         print(f"{row['name']} {row['place']} {row['operator']}: {label} {detail}".rstrip())
-    print(f"{tally['killed']} killed, {tally['survived']} survived ({known} of them listed as known), "
+    print(f"{tally['killed']} killed, {tally['survived']} survived ({len(known)} of them listed as known), "
           f"{tally['equivalent']} proved equivalent, {tally['waived']} waived, "
           f"{tally['not run']} not run")
-    settled = tally["killed"] + tally["equivalent"] + tally["waived"] + known
+    excused = waived | known
+    if len(excused) > MAX_WAIVED:
+        print(f"{len(excused)} rows waived or listed as known ({', '.join(sorted(excused))}), "
+              f"at most {MAX_WAIVED} are allowed")
+        return 1
+    settled = tally["killed"] + tally["equivalent"] + tally["waived"] + len(known)
     return 0 if settled == len(rows) else 1
 
 
