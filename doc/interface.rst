@@ -19,8 +19,9 @@ leaves on ``pps_pulse`` or ``lbk_pulse``, ``fe_cal_sel`` and ``lbk_sel`` are
 zero and the DAC interface is idle (``dac_cs_n`` high, ``dac_sclk`` low). So no
 handshake completes at e_1 or earlier. The ports work normally from the cycle
 between e_1 and e_2, and a request held valid across the release of reset is
-taken at e_2 at the earliest. Interpolator strobes sampled at e_1 or earlier
-are ignored. These rules hold from the first edge that samples ``rst`` high,
+taken at e_2 at the earliest. Interpolator strobes sampled at e_3 or earlier
+(coarse counts 0 to 2), whose sampling edges lie before e_0, are ignored.
+These rules hold from the first edge that samples ``rst`` high,
 because a synchronous reset takes effect only at an edge. Every register
 returns to its reset value, and the time of day restarts at zero.
 
@@ -82,7 +83,9 @@ reaches the pin, that edge goes to the interpolator of channel ch, and the
 channel's live input is blocked. The loopback pulse is ORed into the live
 input of the front end that ``lbk_sel`` selects, so the live input is not
 blocked, and a live event and a return that reach one front end within its
-dead time give one strobe, the earlier of the two.
+dead time give one strobe, the earlier of the two. The dead time is the
+board's. The block takes every strobe as one record, whether the two give
+one strobe or two.
 
 A fine-delayed output (``pps_pulse`` or ``lbk_pulse``) that is high in the
 cycle that e_C starts, with code f, leaves the delay line at

@@ -29,8 +29,13 @@ offset name                 access reset      fields
 0x30   STATUS               R/W1C  0x0        0 ``tod_slewing``, 1 DAC frame in
                                               progress, 2 DAC_LIMIT (sticky, write
                                               one to clear), 3 holdover, 4
-                                              integrator held, 5 program state ready
-0x34   DAC_CODE             R      0x80000    code of the last frame sent
+                                              integrator held: the last run with
+                                              ENABLE set did not update the
+                                              integrator from e_T (acquisition,
+                                              holdover, no valid e_T, a slew seen
+                                              or a clamped code), 5 program state
+                                              ready
+0x34   DAC_CODE             R      0x80000    code of the last frame started
 0x38   RATE                 R      0x0        ``loop_rate``
 0x3C   DAC_LIMIT_COUNT      RC     0x0        writes of an out-of-range code
 0x40   DAC_UPDATE_COUNT     RC     0x0        frames started

@@ -69,7 +69,7 @@ Close the old epoch (tau = E_old):
 4. Variances. When N_0 >= max(MIN_PAIRS, 1), sigma^2_j is the level-0 result
    of member j. Otherwise it is DEFAULT_AVAR_j. V_j = sigma^2_j tau^2,
    truncated to its LSB of 2^-48 ns^2, raised to V_FLOOR when it is smaller,
-   and saturated at 2^15 ns^2.
+   and saturated at 2^63 - 1 LSB (just below 2^15 ns^2).
 5. Active members. Member j is active when it is available and its drop
    count is zero. A is always available.
 6. Weights, from the active set (below).

@@ -168,5 +168,8 @@ Limits
 - A correction that matches but is written after DEADLINE is not taken, even
   while the window is still open (DEADLINE below the close). It stays in the
   FIFO and is dropped as stale after the decision.
-- Steps of whole seconds or intervals in tracking change the tags and the
-  grid, and their effect on pending corrections is not specified.
+- Steps of whole seconds or intervals in tracking change the grid. Such a
+  step moves the tags. A word written before it whose tag then lies ahead
+  of the closed tag (signed 8-bit distance) waits at the head, and each
+  epoch counts NO_CORRECTION until the closed tag reaches it, so the host
+  writes no correction across such a step.

@@ -60,7 +60,9 @@ the loop for that epoch, and for the next one as well.
 
 Then, in every mode:
 
-#. n = floor(-F' / g) and D = clamp(D_base + n, DAC_MIN, DAC_MAX).
+#. n = floor(-F' / g) and D = clamp(D_base + n, DAC_MIN, DAC_MAX). The
+   program writes D_base + n, which the unit clamps, so ``dac_limit`` pulses
+   and DAC_LIMIT_COUNT counts in every epoch whose code is clamped.
 #. If D was clamped, the integrator is held (F' = F). Otherwise F = F'.
 #. y = -P - F is the steering frequency, and the frequency of A against the
    ensemble over the interval in which the new rate applies is
@@ -243,7 +245,8 @@ EFC DAC frame
 the DAC on the rising edge. Each half period of ``dac_sclk`` lasts ``SPI_DIV``
 cycles (0 counts as 1), and ``dac_cs_n`` rises one half period after the last
 falling edge. ``dac_cs_n`` falls in the cycle after the tick and stays low
-for 49 half periods. All three pins come from flops and are held idle
+for 49 half periods. A frame uses the ``SPI_DIV`` in force before the tick
+that starts it. All three pins come from flops and are held idle
 while ``rst`` is high. Between frames ``dac_cs_n`` is high and ``dac_sclk``
 and ``dac_mosi`` are low.
 

@@ -195,7 +195,8 @@ the output's SKIPPED count and to SKIP_TOTAL. Both counts saturate at
 (n, n+1), once however many outputs skip in that pair.
 An issued pulse holds ``pps_pulse`` high in cycles n to n + W - 1, and
 ``pps_fine`` holds the code from cycle n until the next pulse (0 after reset).
-A pulse that comes while one is still high restarts the width.
+A pulse that comes while one is still high restarts the width. Disabling or
+restarting an output lets a pulse that is high run its width.
 
 The code reaches 256 only when T advances by more than P in the issue cycle,
 which a positive rate or a forward slew can do. It is clamped to 255, so such
