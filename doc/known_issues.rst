@@ -142,9 +142,8 @@ were proved are those of the units.
   code-density reset gating and three timing rewrites), and the small
   build from an earlier tree, before the reorder buffer's insert-cycle
   change. A whole build takes over an hour on six cores, and the machine
-  time of the release went to the unit layouts, synthesis and CI. Every
-  unit of ``make pnr`` was laid out from the RTL of this release, each in
-  the run after its last change (doc/layout.rst).
+  time of the release went to the unit layouts, synthesis and CI. The unit
+  layouts of ``make pnr`` are of the release 1.0 RTL (doc/layout.rst).
 - ``make pnr``: the proof of ``skd_alu`` can end without an answer at the
   default wall budget of 1800 s on a loaded machine. It did so in two
   release runs, at loads of three to five times the cores, and was proved

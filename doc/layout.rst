@@ -124,9 +124,9 @@ skd_tsc   69913  11109     43.2    207.3         0.0           47.1         0.0 
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 
 Every unit meets setup and hold at both corners, routes with no violation
-and no unrouted net, and is proved equal to its RTL. Each row is from the
-run of ``make pnr`` (with ``PNR_UNITS`` naming the units) after the unit's
-last change of this release, each on a clean clone. ``skd_csr``,
+and no unrouted net, and is proved equal to its RTL. Each row is from a
+run of ``make pnr`` (with ``PNR_UNITS`` naming the units) on the release 1.0
+RTL, each on a clean clone. ``skd_csr``,
 ``skd_avar``, ``skd_pm``, ``skd_gref`` and ``skd_tsc`` are from the first
 run, ``skd_srv`` and ``skd_lbk`` from the run after the servo and latency
 changes, ``skd_dnl`` from the run after its reset gating, and ``skd_ens``,
