@@ -63,6 +63,28 @@ the listed one is not seen.
   so does the round trip with B 3e-7 off A
   (``test_interval_1ms_round_trip_loop_slow_b``, ensemble time within
   0.0000008 ps of the model).
+- ``unit-dnl`` ``accuracy_over_calibrations``: the calibration target (5 ps
+  rms, and a maximum of 1.5 times the widest bin, after 2^16 hits with bins
+  varying by +/-50% around 8.14 ps) is missed by some calibrations. The test
+  calibrates every channel four times, 32 calibrations on separate seeds,
+  and every table equals the model's. The error ranges from 2.96 to 6.16 ps
+  rms with a mean of 3.87 ps. Two calibrations lie above 5 ps rms (6.16 and
+  5.32 ps), and no maximum lies above 1.5 times the widest bin (1.32 times
+  at most). It fails with ``calibrations miss 5.0 ps rms or 1.5 x the widest
+  bin``. The miss comes from counting, not from the design. A table built
+  from N hits at uniform, independent phases places the bin edges with a
+  counting error of about P / sqrt(6N) rms over the period P (3.3 ps at N =
+  2^16), and the position of an event in its bin adds about 2.6 ps rms for
+  these bins. The same test logs the model over 400 calibrations at K = 16:
+  a mean of 4.06 ps rms, a 95th percentile of 6.11 ps, 14.5% of calibrations
+  above 5 ps rms and 0.5% above 1.5 times the widest bin. In the block every
+  channel counts the same edges of B, so the channels of one calibration
+  share the counting error and tend to miss together. A host that needs the
+  target from every calibration sets K to 19 or 20 in CAL_CONFIG, where the
+  largest of the model's 400 calibrations is 3.86 and 3.63 ps rms, with none
+  above 1.5 times the widest bin. The calibration then takes 8 or 16 times
+  as many of B's edges. The measured figures of this entry are from ``make
+  unit-dnl``.
 
 Fiber ports
 -----------

@@ -39,6 +39,10 @@ E_BUSY = 1 << 6
 
 ACK_LIMIT = 16
 
+# ACCURACY TARGET
+TARGET_RMS_PS = 5.0
+TARGET_MAX_BINS = 1.5
+
 
 class DnlBench:
     """Drives every input on the falling edge and samples every output there."""
@@ -723,3 +727,112 @@ async def hit_budget(dut):
     await bench.write(CAL_ABORT, (1 << bench.n_ch) - 1)
     await bench.idle(600)
     assert await bench.read(CALIBRATING) == 0
+
+
+def calibration_error(table, interp, delays):
+    fine_ps = np.asarray(table, dtype=float) * FINE_PS
+    return fine_ps[interp.codes(delays)] - delays
+
+
+def model_spread(k, calibrations, events, rng):
+    """Error of the model's tables over many calibrations of 2^k hits."""
+    rms = np.empty(calibrations)
+    over = np.empty(calibrations, dtype=bool)
+    for index in range(calibrations):
+        interp = Interpolator(seed=rng.integers(1 << 32))
+        # Bin counts of 2^k hits at uniform phases
+        bins = rng.multinomial(1 << k, interp.widths / PERIOD_PS).tolist()
+        errors = calibration_error(build_table(bins, k), interp,
+                                   rng.uniform(0.0, PERIOD_PS, events))
+        rms[index] = np.sqrt(np.mean(errors ** 2))
+        over[index] = np.abs(errors).max() > TARGET_MAX_BINS * interp.widths.max()
+    return rms, over
+
+
+@cocotb.test()
+async def accuracy_over_calibrations(dut):
+    """Every channel calibrates on 2^16 hits, in rounds, each on its own seeds.
+
+    Each table must equal the model's, and each calibration must meet the
+    error target on its own. The model's spread over many calibrations is
+    logged for K = 16 to 20.
+    """
+    rounds, events, k = 4, 4000, 16
+    start_watchdog(dut.clk, rounds * 1_200_000)
+    bench = DnlBench(dut)
+    await bench.start()
+    all_channels = (1 << bench.n_ch) - 1
+
+    # Model spread
+    rng = np.random.default_rng(40)
+    for model_k in range(16, 21):
+        rms, over = model_spread(model_k, 400, events, rng)
+        dut._log.info(f"model, K = {model_k}, 400 calibrations: mean {rms.mean():.2f} ps rms, "
+                      f"95th percentile {np.percentile(rms, 95):.2f} ps, largest {rms.max():.2f} ps, "
+                      f"{np.mean(rms > TARGET_RMS_PS):.2%} above {TARGET_RMS_PS} ps rms, "
+                      f"{np.mean(over):.2%} above {TARGET_MAX_BINS} x widest bin")
+
+    misses = []
+    results = []
+    for round_index in range(rounds):
+        seeds = [round_index * bench.n_ch + ch for ch in range(bench.n_ch)]
+        interps = [Interpolator(seed=100 + seed) for seed in seeds]
+        codes = [interp.codes(np.random.default_rng(200 + seed).uniform(0.0, PERIOD_PS, 1 << k))
+                 for seed, interp in zip(seeds, interps)]
+        tables = [build_table(np.bincount(channel_codes, minlength=CODES).tolist(), k)
+                  for channel_codes in codes]
+
+        # Calibration of every channel at once
+        await bench.configure(k, 1)
+        await bench.start_cal(all_channels)
+        for ch in range(bench.n_ch):
+            await wait_counting(bench, ch)
+        first_event = len(bench.events)
+        await run_hits(bench, [(ch, codes[ch][index])
+                               for index in range(1 << k) for ch in range(bench.n_ch)])
+        for _ in range(200):
+            if len(bench.events) - first_event >= bench.n_ch:
+                break
+            await bench.idle(100)
+        kinds = [name for name, _ in bench.events[first_event:]]
+        assert kinds == ["done"] * bench.n_ch, f"builds ended with {kinds}"
+        assert await bench.read(CALIBRATING) == 0
+        assert await bench.read(ERROR) == 0
+        assert await bench.read(DROP_COUNT) == 0
+        for ch in range(bench.n_ch):
+            assert await bench.read(HIT_COUNT + 4 * ch) == 1 << k
+            table = await read_table(bench, ch)
+            differ = sum(a != b for a, b in zip(table, tables[ch]))
+            assert differ == 0, f"seed {seeds[ch]}: table differs from the model at {differ} codes"
+            bench.tables[ch].append((bench.cycle, tables[ch]))
+
+        # Events at uniform true delays
+        delays = []
+        for ch, (seed, interp) in enumerate(zip(seeds, interps)):
+            channel_delays = np.random.default_rng(300 + seed).uniform(0.0, PERIOD_PS, events)
+            for delay in channel_delays:
+                bench.queue_stamp(ch, interp.code(delay), random_time())
+            delays.append(channel_delays)
+        stamps = list(bench.stamps)
+        await drain_stamps(bench)
+        outputs = list(bench.outputs)
+        assert bench.check_records() == bench.n_ch * events
+        applied = np.array([time_units(stamp["time"]) - time_units(out["time"])
+                            for stamp, out in zip(stamps, outputs)], dtype=float)
+        for ch, seed in enumerate(seeds):
+            errors = applied[ch * events:(ch + 1) * events] * FINE_PS - delays[ch]
+            rms = float(np.sqrt(np.mean(errors ** 2)))
+            worst = float(np.abs(errors).max())
+            widest = float(interps[ch].widths.max())
+            results.append(rms)
+            dut._log.info(f"seed {seed}: {rms:.2f} ps rms, {worst:.2f} ps max, widest bin "
+                          f"{widest:.2f} ps ({worst / widest:.2f} of it)")
+            if rms > TARGET_RMS_PS or worst > TARGET_MAX_BINS * widest:
+                misses.append(f"seed {seed} ({rms:.2f} ps rms, {worst / widest:.2f} x widest bin)")
+
+    results = np.array(results)
+    dut._log.info(f"{len(results)} calibrations: mean {results.mean():.2f} ps rms, "
+                  f"{results.min():.2f} to {results.max():.2f} ps rms")
+    assert not misses, (f"{len(misses)} of {len(results)} calibrations miss "
+                        f"{TARGET_RMS_PS} ps rms or {TARGET_MAX_BINS} x the widest bin: "
+                        + ", ".join(misses))
