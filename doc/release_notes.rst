@@ -89,10 +89,10 @@ target of the specification. The same table is kept in ``README.rst``.
      - target
      - make target
    * - calibrated timestamp error after 2^16 hits, bins +/-50% around 8.14 ps
-     - 3.29 ps rms, maximum 0.71 x widest bin
+     - 3.29 ps rms, maximum 0.71 x widest bin, from one calibration on one seed; some calibrations miss the target (known issues)
      - 5 ps rms, 1.5 x widest bin
      - ``make unit-dnl``
-   * - the same through the whole block, table equal to the model's
+   * - the same through the whole block, one calibration of channel 0 on one seed
      - 2.69 ps rms, maximum 0.58 x widest bin (run on the tree before the latency-rise hold)
      - 5 ps rms, 1.5 x widest bin
      - ``make long-cal``
@@ -237,6 +237,9 @@ The known issues are listed in full, each with its reason, in
 - After a change from a short to a long interval a member can be dropped
   once and re-estimated.
 - The aging fit is of use only at long intervals.
+- Some calibrations of 2^16 hits miss the calibration accuracy target,
+  because of the counting error of the hits. A host that needs the target
+  from every calibration uses K = 19 or 20.
 - A pending latency rise keeps waiting while the channel's latency is
   loaded with values more than 4 P_f apart more often than once in two
   rounds of the hold.

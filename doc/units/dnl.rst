@@ -161,11 +161,22 @@ bits CAL_DONE and CAL_ERROR, one per build. They never pulse together.
 Accuracy
 --------
 
-The calibrated error against true event time is held to the specification's
-targets (5 ps rms, and a maximum of 1.5 times the widest bin) after 2^16
-hits with bins varying by +/-50% around 8.14 ps. ``make unit-dnl`` measured
-3.29 ps rms and 8.95 ps at most, with a widest bin of 12.57 ps (0.71 times),
-over 4,000 events.
+A table built from 2^K hits carries the counting error of those hits, so
+its error against true event time differs from one calibration to the
+next. With B's phases uniform and independent, the bin edges are placed
+with an error of about P / sqrt(6 * 2^K) rms over the period (3.3 ps at K =
+16). The position of an event within its bin adds about 2.6 ps rms for bins
+varying by +/-50% around 8.14 ps. Every channel counts the same edges of B,
+so the channels calibrated together share their counting error.
+
+The specification's targets are 5 ps rms and a maximum of 1.5 times the
+widest bin, after 2^16 hits with bins varying by +/-50% around 8.14 ps. At
+K = 16 most calibrations meet them, but not every one. ``make unit-dnl``
+measures the error over 32 calibrations of the unit, each table equal to
+the model's, and logs the model's spread over 400 calibrations at each K from 16 to 20.
+The miss and its figures are listed in the known issues. At K = 19 and 20
+none of the model's 400 calibrations missed either target, so a host that
+needs them from every calibration uses one of these.
 
 Formal checks
 -------------
