@@ -80,10 +80,10 @@ the listed one is not seen.
   above 5 ps rms and 0.5% above 1.5 times the widest bin. In the block every
   channel counts the same edges of B, so the channels of one calibration
   share the counting error and tend to miss together. A host that needs the
-  target from every calibration sets K to 19 or 20 in CAL_CONFIG, where the
-  largest of the model's 400 calibrations is 3.86 and 3.63 ps rms, with none
-  above 1.5 times the widest bin. The calibration then takes 8 or 16 times
-  as many of B's edges. The measured figures of this entry are from ``make
+  target from every calibration sets K to 18 or more in CAL_CONFIG. The
+  largest of the model's 400 calibrations is then 4.41 ps rms at K = 18 and
+  3.86 ps rms at K = 19, with none above 1.5 times the widest bin. The
+  calibration takes 4 or 8 times as many of B's edges. The measured figures of this entry are from ``make
   unit-dnl``.
 
 Fiber ports

@@ -239,7 +239,7 @@ The known issues are listed in full, each with its reason, in
 - The aging fit is of use only at long intervals.
 - Some calibrations of 2^16 hits miss the calibration accuracy target,
   because of the counting error of the hits. A host that needs the target
-  from every calibration uses K = 19 or 20.
+  from every calibration sets K to 18 or more.
 - A pending latency rise keeps waiting while the channel's latency is
   loaded with values more than 4 P_f apart more often than once in two
   rounds of the hold.

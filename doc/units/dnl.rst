@@ -174,9 +174,9 @@ widest bin, after 2^16 hits with bins varying by +/-50% around 8.14 ps. At
 K = 16 most calibrations meet them, but not every one. ``make unit-dnl``
 measures the error over 32 calibrations of the unit, each table equal to
 the model's, and logs the model's spread over 400 calibrations at each K from 16 to 20.
-The miss and its figures are listed in the known issues. At K = 19 and 20
+The miss and its figures are listed in the known issues. From K = 18 on
 none of the model's 400 calibrations missed either target, so a host that
-needs them from every calibration uses one of these.
+needs them from every calibration sets K to 18 or more.
 
 Formal checks
 -------------
