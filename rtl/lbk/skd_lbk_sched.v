@@ -159,6 +159,9 @@ module skd_lbk_sched #(
   end
 
   // GUARD AFTER LIVE RECORDS
+  // A live record reloads the count only when its guard reaches at least as
+  // far as the one running. GUARD can fall at a tick, and a shorter guard
+  // must not cut off the guard of an earlier record.
   reg [15:0] guard_count_reg[0:N_CH-1];
   wire [N_CH-1:0] guard_free;
   integer guard_index;
@@ -167,7 +170,8 @@ module skd_lbk_sched #(
     for (guard_index = 0; guard_index < N_CH; guard_index = guard_index + 1) begin
       if (rst) begin
         guard_count_reg[guard_index] <= 16'd0;
-      end else if (live_valid && live_channel == guard_index[CH_W-1:0]) begin
+      end else if (live_valid && live_channel == guard_index[CH_W-1:0] &&
+                   guard >= guard_count_reg[guard_index]) begin
         guard_count_reg[guard_index] <= guard;
       end else if (guard_count_reg[guard_index] != 16'd0) begin
         guard_count_reg[guard_index] <= guard_count_reg[guard_index] - 16'd1;

@@ -137,8 +137,7 @@ class LbkModel:
         self.gate_low = 0
         self.gate_high = 0
         self.inject = None
-        self.last_live = [None] * n
-        self.guard_at_record = [0] * n
+        self.guard_end = [0] * n  # first decision cycle clear of every live record's guard
         self.b_seen = False
         self.b_fine = 0
         self.phase = 0
@@ -239,8 +238,7 @@ class LbkModel:
             write = (index, lat, rng, lat)
         self.advance_latency(write)
         if live_now is not None:
-            self.last_live[live_now] = c
-            self.guard_at_record[live_now] = self.guard
+            self.guard_end[live_now] = max(self.guard_end[live_now], c + 1 + self.guard)
         if snapshot is not None:
             (_, self.gains, self.gate_half, self.guard, self.path, self.start,
              self.length) = snapshot
@@ -272,8 +270,7 @@ class LbkModel:
         return self.start[ch] <= k < self.start[ch] + self.length[ch]
 
     def guard_free(self, ch, c):
-        last = self.last_live[ch]
-        return last is None or c >= last + 1 + self.guard_at_record[ch]
+        return c >= self.guard_end[ch]
 
     def advance_schedule(self, c, inp, accept, tick, snapshot):
         n = self.n_ch
