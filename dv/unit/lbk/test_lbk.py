@@ -763,3 +763,55 @@ async def fiber_windows(dut):
         assert all(a >= opening + length for a in after[1:]), f"fiber channel {ch} slots {after}"
     kinds = [kind for _, _, kind, _ in bench.decided]
     assert kinds.count(lm.SAMPLE) >= 6 * len(fibers), kinds
+
+
+@cocotb.test()
+async def guard_lowered_at_tick(dut):
+    """A GUARD lowered at a tick leaves the longer guard of an earlier record running.
+
+    Channel 0 has GUARD 120 in force from the first tick and GUARD 8 from the
+    next tick t0. Its live records leave in epoch cycles -9 and +4 of t0, so
+    the injection of that epoch must wait for the end of the first record's
+    guard. In the first epoch two records leave in consecutive cycles with
+    the same guard, which must run from the second.
+    """
+    bench = await start(dut, seed=23)
+    epoch = 4800
+    bench.path_true[0] = 3 * lm.P_F
+    bench.write(lm.PATH, int(bench.path_true[0]))
+    bench.write(lm.ENABLE, 1)
+    bench.write(lm.GUARD, 120)
+    await bench.settle()
+    bench.tick_period = epoch
+    bench.tick_phase = bench.cycle + 10
+    ticks = [bench.tick_phase, bench.tick_phase + epoch]
+    guard_from = [(0, 64), (ticks[0] + 1, 120), (ticks[1] + 1, 8)]
+
+    # A record entering in cycle i leaves in i+6. Those of t0 were sampled at
+    # coarse counts t0-30 and t0-17, 15 cycles before they enter.
+    leaves = []
+    for tick, offsets in zip(ticks, ((2, 3), (-9, 4))):
+        for offset in offsets:
+            entry = bench.add_record(tick + offset - 6, 0, tick + offset - 21, 1000)
+            assert entry == tick + offset - 6, "record moved to a free cycle"
+            leaves.append(entry + 6)
+
+    # GUARD 8 waits in its shadow until t0
+    await bench.run(ticks[0] + 200 - bench.cycle)
+    bench.write(lm.GUARD, 8)
+    await bench.settle()
+    await bench.run(ticks[1] + 160 - bench.cycle)
+
+    def guard_at(cycle):
+        return max((start, value) for start, value in guard_from if start <= cycle)[1]
+
+    # Each epoch's channel is chosen in the cycle after its tick, which needs
+    # the injection of the first epoch decided before t0.
+    assert bench.decided and bench.decided[0][0] < ticks[1], "first injection still open at t0"
+    for tick in ticks:
+        slot = tick + 1 + 7
+        while any(slot - 1 - guard_at(leave) <= leave <= slot - 2 for leave in leaves):
+            slot += 1
+        placed = [cycle for cycle, channel, _ in bench.pulses if tick < cycle <= tick + 160]
+        assert placed == [slot], \
+            f"injection in epoch cycles {[c - tick for c in placed]}, expected {slot - tick}"
