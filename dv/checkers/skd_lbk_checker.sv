@@ -1,5 +1,6 @@
 // Bound checker for skd_lbk: injection, gate, record path and register handshake.
 module skd_lbk_checker #(
+    parameter N_IN = 16,
     parameter N_CH = 18
 ) (
     input logic            clk,
@@ -9,6 +10,8 @@ module skd_lbk_checker #(
     input logic            s_fine_valid,
     input logic            m_corr_valid,
     input logic            m_corr_gate,
+    input logic            m_corr_cal,
+    input logic [     4:0] m_corr_channel,
     input logic [    93:0] m_corr_time,
     input logic [    23:0] m_corr_latency,
     input logic            m_corr_lat_range,
@@ -19,6 +22,7 @@ module skd_lbk_checker #(
     input logic            lbk_pulse,
     input logic [     7:0] lbk_fine,
     input logic [N_CH-1:0] lbk_sel,
+    input logic [    15:0] guard,
     input logic            s_reg_req,
     input logic            s_reg_ack,
     input logic            s_reg_err,
@@ -28,6 +32,7 @@ module skd_lbk_checker #(
   localparam logic [23:0] LAT_SPAN = 24'd2184528;
   localparam logic [24:0] RISE_SLACK = 25'd546132;
   localparam int RISE_HOLD = 4 * N_CH + 50;
+  localparam int CH_B = N_IN + 1;
 
   // RESET
   a_quiet_in_reset :
@@ -47,6 +52,44 @@ module skd_lbk_checker #(
   assert property (@(posedge clk) disable iff (rst) lbk_pulse |-> !$past(open));
   a_pulse_opens :
   assert property (@(posedge clk) disable iff (rst) lbk_pulse |-> open);
+
+  // GUARD AFTER LIVE RECORDS
+  // A live record that leaves in cycle r, with G in force, bars pulses of its
+  // channel from r+2 to r+1+G. Each channel keeps the first cycle clear of
+  // every bar so far. A record is added one cycle late, because a record in
+  // p-1 does not move a pulse in p.
+  longint unsigned       cycle;
+  longint unsigned       guard_clear  [N_CH];
+  logic                  live_seen;
+  logic            [4:0] live_channel;
+  longint unsigned       live_clear;
+  logic                  guard_hit;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cycle     <= 0;
+      live_seen <= 1'b0;
+      for (int ch = 0; ch < N_CH; ch++) guard_clear[ch] <= 0;
+    end else begin
+      cycle        <= cycle + 1;
+      live_seen    <= m_corr_valid && !m_corr_gate && !m_corr_cal && m_corr_channel < N_CH;
+      live_channel <= m_corr_channel;
+      live_clear   <= cycle + 2 + guard;
+      if (live_seen && live_clear > guard_clear[live_channel]) begin
+        guard_clear[live_channel] <= live_clear;
+      end
+    end
+  end
+
+  always_comb begin
+    guard_hit = 1'b0;
+    for (int ch = 0; ch < N_CH; ch++) begin
+      if (ch != CH_B && lbk_sel[ch] && cycle < guard_clear[ch]) guard_hit = 1'b1;
+    end
+  end
+
+  a_pulse_clear_of_guard :
+  assert property (@(posedge clk) disable iff (rst) lbk_pulse |-> !guard_hit);
 
   // GATE
   a_gate_only_open :
