@@ -1,13 +1,16 @@
 import cocotb
 import numpy as np
 
-from records import check_stream
+from records import FLAG_LOSS, check_stream
 from stamp_bench import StampBench
 from timebase import P_PS
 from top_bench import CSR, TSC, TopBench
 
 IRQ_STATUS = CSR + 0x010
+STREAM_LEVEL = CSR + 0x024
+STREAM_DROPS = CSR + 0x028
 STREAM_SEQ = CSR + 0x02C
+STREAM_DEPTH = 68                    # FIFO of 64 and an output stage of 4
 IRQ_STREAM_LOSS = 1 << 5
 IRQ_CAPTURE_DROP = 1 << 6
 
@@ -163,4 +166,71 @@ async def test_reset_mid_traffic(dut):
                                      await fresh.stream_drops(),
                                      next_seq=await bench.read(STREAM_SEQ))
     dut._log.info(f"after reset: {summary}")
+    assert not failures, "\n".join(failures[:20])
+
+
+@cocotb.test()
+async def test_full_stream_holds_68_records(dut):
+    # tready stays low from reset while 70 records of channel 0 are offered,
+    # one every 8 cycles. The stream holds 68 of them, and the last two are
+    # dropped. Once the stream drains, one more record must carry LOSS.
+    bench = TopBench(dut, seed=17, watchdog=20_000)
+    stamp = StampBench(bench, seed=17, ready=0.0, enable=1 | 1 << bench.b_channel)
+    await stamp.start()
+    offered = STREAM_DEPTH + 2
+    first = bench.cycles.now() + 50
+    for number in range(offered):
+        cycle = first + 8 * number
+        stamp.driver.pin_event(0, stamp.clock.edge_time(cycle) + bench.rng.random() * P_PS)
+    await bench.cycles.fall(first + 8 * offered + 300)
+
+    failures = []
+    if stamp.stream.records:
+        failures.append(f"{len(stamp.stream.records)} records left with tready low")
+    held = {"STREAM_LEVEL": await bench.read(STREAM_LEVEL),
+            "STREAM_DROPS": await bench.read(STREAM_DROPS),
+            "STREAM_SEQ": await bench.read(STREAM_SEQ)}
+    wanted = {"STREAM_LEVEL": STREAM_DEPTH, "STREAM_DROPS": offered - STREAM_DEPTH,
+              "STREAM_SEQ": offered}
+    if held != wanted:
+        failures.append(f"full stream: {held}, expected {wanted}")
+    status = await bench.read(IRQ_STATUS)
+    if not status & IRQ_STREAM_LOSS:
+        failures.append(f"irq_status {status:#x} without stream_loss")
+
+    # DRAIN AND ONE MORE RECORD
+    stamp.stream.ready = 1.0
+    await bench.cycles.wait(200)
+    drained = len(stamp.stream.records)
+    level = await bench.read(STREAM_LEVEL)
+    if level:
+        failures.append(f"STREAM_LEVEL {level} after the drain")
+    cycle = bench.cycles.now() + 20
+    stamp.driver.pin_event(0, stamp.clock.edge_time(cycle) + bench.rng.random() * P_PS)
+    await bench.cycles.fall(cycle + 200)
+    stamp.expect_driven()
+
+    # RECORDS AGAINST THE MODEL
+    # The first 68 records leave in order with their own numbers, and the
+    # record after the drops takes number 70 and LOSS.
+    expected = [(channel, time, flags, seq) for seq, (channel, time, flags, _)
+                in enumerate(stamp.model.expected)]
+    if len(expected) != offered + 1:
+        failures.append(f"board and capture give {len(expected)} records, {offered + 1} sent")
+    expected = expected[:STREAM_DEPTH] + expected[offered:]
+    expected[-1] = expected[-1][:2] + (expected[-1][2] | FLAG_LOSS,) + expected[-1][3:]
+    seen = [(record.channel, record.time, record.flags, record.seq)
+            for record in stamp.stream.records]
+    if drained != STREAM_DEPTH:
+        failures.append(f"{drained} records left after tready rose, expected {STREAM_DEPTH}")
+    for index, (got, model) in enumerate(zip(seen, expected)):
+        if got != model:
+            failures.append(f"record {index}: (channel, time, flags, seq) {got}, model {model}")
+    if len(seen) != len(expected):
+        failures.append(f"{len(seen)} records in all, model {len(expected)}")
+    checked, summary = check_stream(stamp.model, stamp.stream.records,
+                                    await bench.read(STREAM_DROPS),
+                                    next_seq=await bench.read(STREAM_SEQ))
+    dut._log.info(f"full stream {held}, drained {drained}, {summary}")
+    failures += checked + stamp.stream.errors
     assert not failures, "\n".join(failures[:20])
