@@ -2,7 +2,8 @@
 # its reset value. The cases run on the loop harness, so they live with it.
 # make test runs the short form of each case (60 to 64 epochs). The long
 # forms (240, 80 and 120 epochs) run with make top-ens_reset VARIANTS=long
-# (small build) or VARIANTS=long-large, outside CI.
+# (small build) or VARIANTS=long-large, outside CI. The case of a member
+# dropped again runs 19 epochs in every form.
 include dv/top/top.mk
 
 TEST_DIR := dv/top/loop

@@ -6,10 +6,11 @@ import cocotb
 from allan import binary32_bits
 from ensemble import ONE
 from loop_bench import FIRST_PULSE, IRQ_MEMBER_DROP, LoopRun
-from top_bench import AVAR, ENS
+from top_bench import AVAR, CSR, ENS
 
 # Registers of the ensemble and Allan windows with their reset values. The
-# test reads them back and writes none of them. Its only writes are to the
+# tests read them back, and only the case of a member dropped again then
+# writes one of them (DROP_EPOCHS). Their other writes are to the
 # ToD (the host step to UTC, the slew bound and the outputs), to the servo
 # (slew bound, loop filter and ENABLE, so that the program steers A) and the
 # receiver's sawtooth corrections, which the block needs to lock at all.
@@ -28,6 +29,10 @@ MIN_PAIRS = 32
 LAG_PS = -300e3
 WHITE_FM = (1e-8, 2e-7)                # A and B, the levels of the Allan suite at 10 us
 B_STEP = 2e-5                          # 200 ps per epoch at 10 us
+REDROP_EPOCHS = 19
+REDROP_STEP_EPOCH = 10
+REDROP_STEP = 1e-4                     # 1 ns per epoch at 10 us
+REDROP_DROP_EPOCHS = 6
 
 # RUN LENGTHS
 # Epochs of the noise, quiet-pair and B-step cases and the epoch at which B
@@ -54,9 +59,9 @@ class ResetRun(LoopRun):
     White FM on A and B reaches the model through the measured phases only,
     which is all that its ensemble and Allan estimator take."""
 
-    def __init__(self, dut, seed, epochs, b_steps=(), white_fm=WHITE_FM):
-        super().__init__(dut, seed, LAG_PS, epochs + 4, b_steps=b_steps, ensemble_reset=True,
-                         measured_gnss=True, white_fm=white_fm)
+    def __init__(self, dut, seed, epochs, b_steps=(), white_fm=WHITE_FM, noise_ps=30.0):
+        super().__init__(dut, seed, LAG_PS, epochs + 4, noise_ps=noise_ps, b_steps=b_steps,
+                         ensemble_reset=True, measured_gnss=True, white_fm=white_fm)
 
     async def _observe(self):
         seen = await super()._observe()
@@ -195,3 +200,67 @@ async def test_reset_values_b_step(dut):
     # dropped, in the epoch the model drops it.
     await b_step_case(dut, 502)
 
+
+
+class DropCountRun(ResetRun):
+    """Also reads the drop counters, the drop counts and member_drop in each
+    epoch, and clears member_drop once it has been seen."""
+
+    async def _observe(self):
+        seen = await super()._observe()
+        bench = self.bench
+        seen["drops"] = [await bench.read(ENS + 0x060 + 4 * j) for j in range(2)]
+        seen["countdown"] = [await bench.read(ENS + 0x10C + 32 * j) & 0xFFFF for j in range(2)]
+        seen["member_drop"] = bool(await self.irq_status() & IRQ_MEMBER_DROP)
+        if seen["member_drop"]:
+            await bench.write(CSR + 0x010, IRQ_MEMBER_DROP)
+        return seen
+
+
+@cocotb.test()
+async def test_reset_values_b_dropped_again(dut):
+    # DROP_EPOCHS of 6 and a step of 1e-4 in B after ten epochs, with 20 ps
+    # of GNSS noise. GNSS blames B. Six epochs of re-estimation at KR leave
+    # B's frequency short of the step by more than the pair threshold, so
+    # the run that brings its count to zero drops it again. Every drop must
+    # count in DROPS[1] and raise member_drop.
+    run = DropCountRun(dut, 504, REDROP_EPOCHS, white_fm=(0.0, 0.0), noise_ps=20.0,
+                       b_steps=[(FIRST_PULSE + REDROP_STEP_EPOCH, REDROP_STEP)])
+    run.model.ensemble.config.drop_epochs = REDROP_DROP_EPOCHS
+    await run.start()
+    await check_reset_values(run)
+    await run.bench.write(ENS + 0x00C, REDROP_DROP_EPOCHS)
+    await run.run(REDROP_EPOCHS)
+
+    # DROPS AND COUNTS BY EPOCH
+    previous = [0, 0]
+    for index, seen, record in run.records:
+        raised = record["drops"] != previous
+        previous = record["drops"]
+        if seen["drops"] != record["drops"]:
+            run.failures.append(f"epoch {index}: DROPS {seen['drops']}, model {record['drops']}")
+        if seen["countdown"] != record["countdown"]:
+            run.failures.append(f"epoch {index}: MEMBER DROP {seen['countdown']}, model "
+                                f"{record['countdown']}")
+        if seen["member_drop"] != raised:
+            run.failures.append(f"epoch {index}: member_drop {seen['member_drop']}, model "
+                                f"drops {record['drops']}")
+    compare_epochs(run)
+    if await run.bench.read(ENS + 0x01C):
+        run.failures.append("WEIGHT_ERRORS not zero")
+
+    # CASE REACHED
+    # The model must drop B twice, GNSS deciding each time, and the second
+    # time in the run where B's count of the first drop runs out.
+    drop_epochs = [number for number, (_, _, record) in enumerate(run.records)
+                   if record["status"]["stepped"]]
+    records = [record for _, _, record in run.records]
+    reached = (run.model.ensemble.drops == [0, 2] and len(drop_epochs) == 2
+               and all(records[number]["status"]["gnss_decided"] for number in drop_epochs)
+               and records[drop_epochs[1] - 1]["countdown"][1] == 1)
+    if not reached:
+        run.failures.append(f"the model did not drop B again: drops {run.model.ensemble.drops}, "
+                            f"step test in epochs {drop_epochs}")
+    dut._log.info("(epoch, DROPS, MEMBER DROP, member_drop) "
+                  f"{[(i, s['drops'], s['countdown'], s['member_drop']) for i, s, _ in run.records]}")
+    assert not run.failures, "\n".join(run.failures[:20])
