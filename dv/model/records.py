@@ -1,6 +1,6 @@
 from collections import Counter, defaultdict
 
-from timebase import FLAG_COLLIDE, FLAG_LAT, FLAG_LOSS, FLAG_UNCAL
+from timebase import FLAG_COLLIDE, FLAG_LAT, FLAG_LOSS, FLAG_UNCAL, TIME_WRAP, fine_difference
 
 
 class RecordModel:
@@ -15,8 +15,8 @@ class RecordModel:
         self.expected = []
 
     def expect(self, strobe):
-        time = (self.tod.fine(strobe.coarse) - self.tables[strobe.channel][strobe.code]
-                - self.latencies[strobe.channel])
+        time = ((self.tod.fine(strobe.coarse) - self.tables[strobe.channel][strobe.code]
+                 - self.latencies[strobe.channel]) % TIME_WRAP)
         flags = FLAG_UNCAL if self.uncal[strobe.channel] else 0
         self.expected.append((strobe.channel, time, flags, strobe))
         return time
@@ -51,9 +51,9 @@ def check_stream(model, records, stream_drops=0, capture_losses=None, start_seq=
             failures.append(f"record {index} (seq {record.seq}) with LOSS and no drop before it")
         loss_pending = False
         sequence = (record.seq + 1) % (1 << 16)
-        if previous_time is not None and record.time < previous_time:
+        if previous_time is not None and fine_difference(record.time, previous_time) < 0:
             failures.append(f"record {index} ch {record.channel} goes back "
-                            f"{previous_time - record.time} fine units")
+                            f"{fine_difference(previous_time, record.time)} fine units")
         previous_time = record.time
         if wanted[key] - seen[key] <= 0:
             failures.append(f"record {index} unexpected: {record}")

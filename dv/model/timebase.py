@@ -16,6 +16,7 @@ TOD_W = 94
 FRAC_MASK = (1 << 16) - 1
 NS_MASK = (1 << 30) - 1
 SEC_MASK = (1 << 48) - 1
+TIME_WRAP = (1 << 48) * NS_PER_S * FINE_PER_NS   # seconds wrap, fine units
 
 
 def tod_pack(sec, ns, frac):
@@ -32,10 +33,15 @@ def tod_to_fine(word):
 
 
 def fine_to_tod(count):
-    count %= (1 << 48) * NS_PER_S * FINE_PER_NS
+    count %= TIME_WRAP
     total_ns, frac = divmod(count, FINE_PER_NS)
     sec, ns = divmod(total_ns, NS_PER_S)
     return tod_pack(sec, ns, frac)
+
+
+def fine_difference(a, b):
+    # a - b of two fine counts whose seconds wrap, read within half the wrap.
+    return (a - b + TIME_WRAP // 2) % TIME_WRAP - TIME_WRAP // 2
 
 
 def tod_of_cycle(cycle, start_fine=0):
