@@ -207,7 +207,7 @@ class Port:
         self.frames = []           # master frames not yet sent: [tag, bytes, skipped]
         self.rx = None              # frame being received
         self.replies = []          # frames waiting for their decision
-        self.marks = []            # receive marks: [time word, fine, generation, aged]
+        self.marks = []            # receive marks: [time word, generation, aged]
         self.slots = [None] * SLOTS
         self.link_up = False
         self.memory = None         # (tag, rtt) of the last accepted exchange
@@ -254,10 +254,10 @@ class Port:
             return
         kept = []
         for mark in self.marks:
-            if mark[3]:
+            if mark[2]:
                 self.count("MARK_UNPAIR")
             else:
-                mark[3] = True
+                mark[2] = True
                 kept.append(mark)
         self.marks = kept
         self.ticks_since_accepted += 1
@@ -359,7 +359,7 @@ class Port:
         if len(self.marks) >= MARK_QUEUE:
             self.count("MARK_UNPAIR")
             return
-        self.marks.append([time, tod_to_fine(time), generation, False])
+        self.marks.append([time, generation, False])
 
     # DECISION
     def decision_due(self, now, reference):
@@ -391,17 +391,18 @@ class Port:
         entry = reply["entry"]
         in_force = (self.shadow["r"], self.shadow["a0"], self.calibrated)
         self.station_reading(reply)
-        t_sof = tod_to_fine(reply["t_sof"])
-        start = t_sof - reply["win_before"] * FINE_PER_NS
-        end = t_sof + reply["win_after"] * FINE_PER_NS
+        start = -reply["win_before"] * FINE_PER_NS
+        end = reply["win_after"] * FINE_PER_NS
         generation = reply["sof_generation"]
         kept, inside = [], []
         for mark in self.marks:
-            older = ((generation - mark[2]) % 4 == 1
-                     or (mark[2] == generation and mark[1] < start))
+            # offset from T_sof, exact across the seconds wrap
+            offset = time_difference(mark[0], reply["t_sof"])
+            older = ((generation - mark[1]) % 4 == 1
+                     or (mark[1] == generation and offset < start))
             if older:
                 self.count("MARK_UNPAIR")
-            elif mark[2] == generation and start <= mark[1] <= end:
+            elif mark[1] == generation and start <= offset <= end:
                 inside.append(mark)
             else:
                 kept.append(mark)
