@@ -40,7 +40,8 @@ port                value in cycle n
                     with ``hist_rd_addr`` = C mod 128, for n - C from 1 to 120
 =================== ==========================================================
 
-Time never goes backward: ``tod_time`` rises in every cycle after reset.
+Time never goes backward: ``tod_time`` rises in every cycle after reset,
+taken modulo the seconds wrap.
 
 Epoch grid
 ----------

@@ -77,8 +77,40 @@ module skd_tod_checker #(
   end
 
   // TIME
+  // Time moves on by one increment (2 to 4 ns) a cycle, plus less than
+  // 2^47 s in the cycle in which a step shows. The advance is taken in fine
+  // units modulo the 2^48 s wrap of the seconds, where a stall shows as zero
+  // and a move back as an advance far above either limit.
+  localparam logic [95:0] FINE_PER_SEC = 96'd65_536_000_000_000;
+  localparam logic [95:0] TIME_WRAP = FINE_PER_SEC << 48;
+  localparam logic [95:0] INC_LIMIT = 96'd4 << 16;  // 4 ns
+  localparam logic [95:0] STEP_LIMIT = (FINE_PER_SEC << 47) + INC_LIMIT;
+
+  function automatic logic [95:0] fine_count(logic [93:0] value);
+    return {48'd0, value[93:46]} * FINE_PER_SEC + {50'd0, value[45:16], 16'd0} + {80'd0, value[15:0]};
+  endfunction
+
+  function automatic logic [95:0] time_ahead(logic [93:0] later, logic [93:0] earlier);
+    logic [95:0] later_fine;
+    logic [95:0] earlier_fine;
+    later_fine   = fine_count(later);
+    earlier_fine = fine_count(earlier);
+    return later_fine >= earlier_fine ? later_fine - earlier_fine
+        : later_fine + TIME_WRAP - earlier_fine;
+  endfunction
+
+  logic [ 6:0] step_shows_pipe;  // step_done delayed to cycle C+7
+  logic [95:0] advance_limit;
+
+  always_ff @(posedge clk) begin
+    step_shows_pipe <= rst ? 7'd0 : {step_shows_pipe[5:0], step_done};
+  end
+
+  assign advance_limit = step_shows_pipe[6] ? STEP_LIMIT : INC_LIMIT;
+
   a_time_advances :
-  assert property (@(posedge clk) disable iff (rst) after_reset |-> tod_time > $past(tod_time));
+  assert property (@(posedge clk) disable iff (rst)
+      after_reset |-> time_ahead(tod_time, $past(tod_time)) inside {[96'd1 : advance_limit]});
   a_coarse_counts :
   assert property (@(posedge clk) disable iff (rst) after_reset |-> coarse_count == $past(
       coarse_count
