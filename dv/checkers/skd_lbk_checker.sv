@@ -57,9 +57,20 @@ module skd_lbk_checker #(
   ) |-> $stable(
       gate_end_time
   ));
+
+  // Order of two times whose seconds wrap modulo 2^48, read within half
+  // the wrap: the seconds as a signed 48-bit difference, then the rest.
+  function automatic logic at_or_before(logic [93:0] earlier, logic [93:0] later);
+    logic [47:0] seconds;
+    seconds = later[93:46] - earlier[93:46];
+    return seconds == 48'd0 ? earlier[45:0] <= later[45:0] : !seconds[47];
+  endfunction
+
   a_tag_before_end :
   assert property (
-        @(posedge clk) disable iff (rst) m_corr_gate |-> m_corr_valid && m_corr_time <= gate_end_time);
+        @(posedge clk) disable iff (rst) m_corr_gate |-> m_corr_valid && at_or_before(
+      m_corr_time, gate_end_time
+  ));
   a_decision_while_open :
   assert property (@(posedge clk) disable iff (rst) s_decision_valid && accept |-> open);
 
