@@ -17,9 +17,18 @@ module skd_twt_checker #(
 );
 
   localparam logic [127:0] FINE_PER_SEC = 128'd65536000000000;
+  localparam logic [127:0] TIME_WRAP = FINE_PER_SEC << 48;
 
   function automatic logic [127:0] fine(input logic [93:0] value);
     return {80'd0, value[93:46]} * FINE_PER_SEC + {98'd0, value[45:16], 16'd0} + {112'd0, value[15:0]};
+  endfunction
+
+  // A fine count plus a signed delay, with the seconds taken modulo 2^48 as
+  // the port forms t1.
+  function automatic logic [127:0] wrapped(input logic [127:0] value);
+    if (value[127]) return value + TIME_WRAP;
+    if (value >= TIME_WRAP) return value - TIME_WRAP;
+    return value;
   endfunction
 
   a_quiet_in_reset :
@@ -46,8 +55,8 @@ module skd_twt_checker #(
         end else if (mark_valid[p]) begin
           entry_valid[tag[3:0]] <= 1'b1;
           entry_tag[tag[3:0]] <= tag;
-          entry_t1[tag[3:0]] <= fine(mark_time[94*p+:94]) +
-              {{96{tx_delay[32*p+31]}}, tx_delay[32*p+:32]};
+          entry_t1[tag[3:0]] <= wrapped(fine(mark_time[94*p+:94]) +
+              {{96{tx_delay[32*p+31]}}, tx_delay[32*p+:32]});
         end
       end
 
