@@ -3,6 +3,7 @@ import random
 import cocotb
 
 import twt
+from timebase import TIME_WRAP
 from twt_bench import (DECISION_SLACK, RESULT_CYCLES, Station, TwtBench, fine_of_ns)
 
 ENABLE, CAL = 1, 2
@@ -386,6 +387,23 @@ async def tag_wrap(dut):
     bench.scenario(bench.history[-1][0] >> 46 == 0, "seconds wrapped past 2^48")
     bench.scenario(bench.model.ports[0].link_up, "link up across the wrap")
     bench.scenario(model_counter(bench, 0, "OUTLIER") == 0, "no outlier")
+    await finish(bench)
+
+
+@cocotb.test()
+async def t1_wrap(dut):
+    """A transmit delay of 20 us carries t1 of the marks before the seconds
+    wrap past it."""
+    bench = await started(dut, seed=10, first_epoch=65531, start_sec=(1 << 48) - 1,
+                          start_ns=999_993_000)
+    delay = fine_of_ns(20_000)
+    for port in range(bench.n_fib):
+        bench.port_reg(port, twt.REG_TX_DELAY, delay)
+    enable(bench)
+    await bench.epochs(6)
+    crossed = [(port, tag) for port, tag, outcome in bench.model.decisions
+               if outcome == "EXCHANGE" and bench.mark_times[(port, tag)] + delay >= TIME_WRAP]
+    bench.scenario(crossed, "exchange whose t1 lies past the wrap and its mark before it")
     await finish(bench)
 
 
