@@ -1,14 +1,25 @@
 import cocotb
 
 from epoch_bench import AG_VALID, AB_VALID, BG_VALID, EpochRun
-from gnss_bench import INTERVAL_CYCLES
+from gnss_bench import EPOCHS_PER_S, FINE_PER_S, INTERVAL_CYCLES, INTERVAL_FINE
 from gref import ACQUISITION, TRACKING
 from records import check_stream
-from timebase import FINE_PER_NS, NS_PER_S
-from top_bench import TOD
+from stamp_bench import StampBench
+from timebase import FINE_PER_NS, NS_PER_S, TIME_WRAP, fine_difference
+from top_bench import TOD, TopBench
 
 UTC_FRACTION_PS = 0.3e12 + 1234.5
 LEAD_PS = 40_000.0
+MAX_STEP_SECONDS = (1 << 47) - 1     # largest value of the signed seconds field
+
+# TOD REGISTERS
+CONTROL = TOD + 0x000
+EVENTS = TOD + 0x008
+STEP_SEC_LO = TOD + 0x050
+STEP_SEC_HI = TOD + 0x054
+STEP_INTERVALS = TOD + 0x058
+STEP_DONE = 1 << 2
+STEP_ERRORS = 0x3                    # config error, step refused
 
 
 def count_before_wrap(cycle):
@@ -92,3 +103,81 @@ async def test_wrap_in_acquisition_window(dut):
     if ACQUISITION not in modes(run) or modes(run)[-1] != TRACKING:
         run.failures.append(f"model modes {modes(run)}, the case was not reached")
     assert not run.failures, "\n".join(run.failures[:30])
+
+
+async def host_step(bench, tod, seconds, intervals):
+    # Written just after a tick, so the step applies at the next one.
+    # intervals may be a function of the time that the step first shows in.
+    tick = (bench.cycles.now() // INTERVAL_CYCLES + 1) * INTERVAL_CYCLES
+    await bench.cycles.fall(tick + 100)
+    applied = tick + INTERVAL_CYCLES
+    if callable(intervals):
+        intervals = intervals(tod.fine(applied + 7))
+    await bench.write(STEP_SEC_LO, seconds & 0xFFFFFFFF)
+    await bench.write(STEP_SEC_HI, (seconds >> 32) & 0xFFFF)
+    await bench.write(STEP_INTERVALS, intervals)
+    await bench.write(CONTROL, 2)
+    assert bench.cycles.now() + 35 < applied, "step request too late in its epoch"
+    tod.step(applied, seconds, intervals, 0)
+    return applied
+
+
+def intervals_to_end(epochs):
+    # Whole intervals that move the grid time of the applying tick to
+    # `epochs` intervals before the end of its second.
+    def count(time_fine):
+        return EPOCHS_PER_S - epochs - (time_fine % FINE_PER_S) // INTERVAL_FINE
+    return count
+
+
+@cocotb.test()
+async def test_seconds_wrap(dut):
+    # Two steps of 2^47 - 1 s and one of 1 s and whole intervals bring the
+    # time to three epochs before the end of second 2^48 - 1, and the
+    # seconds then wrap to 0 at a tick. Records on two user channels run
+    # across every step and the wrap, and snapshots are taken on both sides.
+    bench = TopBench(dut, seed=74, watchdog=60_000)
+    stamp = StampBench(bench, seed=74, ready=0.9)
+    await stamp.start()
+    tod = stamp.tod
+    first = bench.cycles.now() + 50
+    last = first + 8 * INTERVAL_CYCLES
+    stamp.user_events(first, last, spacing=64, channels=[0, bench.n_in - 1])
+    await host_step(bench, tod, MAX_STEP_SECONDS, 0)
+    await host_step(bench, tod, MAX_STEP_SECONDS, 0)
+    applied = await host_step(bench, tod, 1, intervals_to_end(3))
+    wrap = tod.tick_cycles([TIME_WRAP], start=applied)[0]
+    assert wrap + INTERVAL_CYCLES < last, f"wrap at cycle {wrap}, events end at {last}"
+
+    failures = []
+    snapshots = []
+    for cycle in (applied + 300, wrap - 400, wrap + 200, wrap + 1500, last):
+        await bench.cycles.fall(cycle)
+        snapshots.append(await snapshot(bench))
+    await bench.cycles.wait(600)
+    for coarse, time in snapshots:
+        expected = tod.fine(coarse) % TIME_WRAP
+        if time != expected:
+            failures.append(f"snapshot at cycle {coarse}: {time}, model {expected}")
+    for (_, earlier), (coarse, later) in zip(snapshots, snapshots[1:]):
+        if fine_difference(later, earlier) <= 0:
+            failures.append(f"snapshot at cycle {coarse} not after the one before")
+    before = [coarse for coarse, _ in snapshots if coarse < wrap]
+    if not before or len(before) == len(snapshots):
+        failures.append(f"snapshots at {[coarse for coarse, _ in snapshots]} do not span the "
+                        f"wrap at cycle {wrap}")
+
+    stamp.expect_driven()
+    check, records = check_stream(stamp.model, stamp.stream.records, await stamp.stream_drops())
+    failures += check + stamp.stream.errors
+    times = [record.time for record in stamp.stream.records]
+    last_second = [index for index, time in enumerate(times) if time >= TIME_WRAP - FINE_PER_S]
+    after = len(times) - 1 - last_second[-1] if last_second else 0
+    dut._log.info(f"wrap at cycle {wrap}, records {records}, {len(last_second)} in the last "
+                  f"second and {after} after it")
+    if not last_second or not after:
+        failures.append(f"{len(last_second)} records before the wrap and {after} after it")
+    events = await bench.read(EVENTS)
+    if not events & STEP_DONE or events & STEP_ERRORS:
+        failures.append(f"EVENTS {events:#x} after the steps")
+    assert not failures, "\n".join(failures[:30])
