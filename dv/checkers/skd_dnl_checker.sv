@@ -100,8 +100,10 @@ module skd_dnl_checker #(
       @(posedge clk) disable iff (rst) (fe_cal_sel & building) == '0);
   a_one_build: assert property (@(posedge clk) disable iff (rst) $onehot0(building));
   a_events_exclusive: assert property (@(posedge clk) disable iff (rst) !(cal_done && cal_error));
+  // After a one-cycle reset, $past(bank) at e_1 is the bank from before it.
   a_bank_changes_at_end_or_swap: assert property (
-      @(posedge clk) disable iff (rst) bank != $past(bank) |-> $past(sweep_end || swap_valid));
+      @(posedge clk) disable iff (rst)
+      bank != $past(bank) && !$past(rst) |-> $past(sweep_end || swap_valid));
 
   // BUILT TABLE
   a_table_write_in_build: assert property (

@@ -83,7 +83,12 @@ module skd_ens_checker #(
   endgenerate
 
   // DROP EVENT
+  // After a one-cycle reset, $past at e_1 is the cycle before it.
   a_drop_event :
-  assert property (@(posedge clk) disable iff (rst) member_drop == $past(|new_drop));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> member_drop == $past(
+      |new_drop
+  ));
 
 endmodule

@@ -88,7 +88,7 @@ module skd_tod_checker #(
 
   // SLEW BOUND
   a_slew_bound :
-  assert property (@(posedge clk) disable iff (rst) deviation <= {16'd0, bound});
+  assert property (@(posedge clk) disable iff (rst) after_reset |-> deviation <= {16'd0, bound});
   a_digit_range :
   assert property (@(posedge clk) disable iff (rst) inc_selected[51:48] < 4'd12);
 

@@ -44,8 +44,11 @@ module skd_twt_link_checker (
   assert property (@(posedge clk) disable iff (rst) down_event |-> !link_up && $past(link_up));
   a_rises_with_event :
   assert property (@(posedge clk) disable iff (rst) link_up && !$past(link_up) |-> up_event);
+  // A one-cycle reset leaves the level from before it in $past at e_1, and
+  // the link falls with the reset without an event.
   a_falls_with_event :
-  assert property (@(posedge clk) disable iff (rst) !link_up && $past(link_up) |-> down_event);
+  assert property (@(posedge clk) disable iff (rst)
+      !link_up && $past(link_up) && !$past(rst) |-> down_event);
   // LAST RESULT
   // The set is written whole in the cycle after an accepted exchange and
   // holds in every other cycle.
