@@ -298,3 +298,27 @@ async def random_link(dut):
     await bench.exchange(7, rtt)
     await bench.exchange(8, rtt)
     bench.finish()
+
+
+@cocotb.test()
+async def one_cycle_reset_link_up(dut):
+    """A reset of one cycle takes the link down without LINK_DOWN, and an
+    exchange driven in the first cycle after it is taken."""
+    bench = await new_bench(dut, 36)
+    rtt = 200_000 * NS
+    await bench.exchange(40, rtt)
+    await bench.exchange(41, rtt)
+    bench.check("before reset")
+    if not bench.model.up:
+        bench.fail("link not up in the model before reset")
+    dut.rst.value = 1
+    await bench.step(1)
+    dut.rst.value = 0
+    bench.model = LinkModel()
+    bench.events = dict.fromkeys(bench.events, 0)
+    bench.parts = []
+    bench.check("after reset")
+    await bench.exchange(42, rtt)
+    await bench.exchange(43, rtt)
+    bench.check("up again")
+    bench.finish()
