@@ -248,9 +248,9 @@ class FiberRun:
     def epoch_number(self, grid):
         return grid // (self.interval_us * 65_536_000)
 
-    async def run(self, epochs, read=True):
-        """Runs whole epochs, gives each station its GNSS pulse on the grid
-        and reads every port's last result in the middle of each."""
+    async def run(self, epochs, read=True, until=2400):
+        """Runs epochs up to cycle `until` after each tick, gives each station
+        its GNSS pulse on the grid and reads every port's last result there."""
         for _ in range(epochs):
             self.tick, self.grid = self.next_tick()
             tag = self.epoch_number(self.grid) & 0xFFFF
@@ -259,7 +259,7 @@ class FiberRun:
             for station in self.stations:
                 station.gnss_pulse(tag, (self.grid - sum(amount for _, amount in self.steps))
                                    / FINE_PER_PS)
-            await self.bench.cycles.fall(max(self.bench.cycles.now() + 1, self.tick + 2400))
+            await self.bench.cycles.fall(max(self.bench.cycles.now() + 1, self.tick + until))
             if read:
                 await self.read_results()
 

@@ -5,6 +5,8 @@ from cocotb.utils import get_sim_time
 
 from axil import RESP_OKAY
 from cycles import SAMPLE_BEFORE_RISE_PS
+from fiber_bench import IRQ_STATUS, STATUS, STATUS_LINK_UP
+from fiber_run import FiberRun
 from reset_levels import RESET_LEVELS, ports_off_level, reset_misses
 from testbench import CLOCK_PERIOD_PS, start_watchdog
 from timebase import Record
@@ -15,6 +17,7 @@ SCRATCH = CSR + 0x00C
 STREAM_SEQ = CSR + 0x02C
 INTERVAL_CYCLES = 4800
 SPI_DIV_SLOW = 255                   # a DAC frame of 12,495 cycles
+LINK_EPOCHS = 8                      # most epochs for every link to come up
 
 
 def misses(dut, reset_cycle, cycle_label):
@@ -367,4 +370,63 @@ async def test_reset_on_loopback_pulse(dut):
         target = 5 * INTERVAL_CYCLES + offsets[0][-1]
         await bench.cycles.fall(target - 1 - lead)
         await reset_into(bench, 3, failures, label, True)
+    assert not failures, "\n".join(failures[:40])
+
+
+# ONE-CYCLE RESET WITH THE LINKS UP
+async def links_up(run, failures, label):
+    status = []
+    for epoch in range(1, LINK_EPOCHS + 1):
+        await run.run(1, read=False)
+        status = [await run.registers[port].read(STATUS) for port in range(run.bench.n_fib)]
+        if all(value & STATUS_LINK_UP for value in status):
+            run.bench.dut._log.info(f"{label}: every link up after {epoch} epochs")
+            return True
+    failures.append(f"{label}: STATUS {[hex(value) for value in status]} after {LINK_EPOCHS} epochs")
+    return False
+
+
+async def ports_cleared(run, failures, label):
+    for port in range(run.bench.n_fib):
+        registers = run.registers[port]
+        status = await registers.read(STATUS)
+        irq_status = await registers.read(IRQ_STATUS)
+        counts = await run.counters(port)
+        if status & 0xFFFF or irq_status:
+            failures.append(f"{label}: port {port} STATUS {status:#x} IRQ_STATUS {irq_status:#x}")
+        if any(counts.values()):
+            failures.append(f"{label}: port {port} counters {counts}")
+
+
+@cocotb.test()
+async def test_one_cycle_reset_links_up(dut):
+    # Exchanges on every fiber port until each link is up, then rst high for
+    # exactly one cycle at a point of the epoch drawn from the seed. The first
+    # round issues a read in cycle 1, the second holds requests across the
+    # release. Each round starts the links afresh.
+    run = FiberRun(dut, seed=73, watchdog=30 * INTERVAL_CYCLES)
+    bench = run.bench
+    failures = []
+    for held in (False, True):
+        label = f"one-cycle reset, {'requests held' if held else 'read in cycle 1'}"
+        if held:
+            run = FiberRun(dut, seed=74, watchdog=None, bench=bench)
+        await run.start()
+        if not await links_up(run, failures, label):
+            break
+        offset = bench.rng.randrange(2, INTERVAL_CYCLES + 2)
+        await run.run(1, read=False, until=offset)
+        dut._log.info(f"{label}: reset {offset} cycles after the tick with every link up")
+
+        def release(run=run, held=held):
+            run.stop()
+            run.board.rx.idle()
+            dut.tdc_valid.value = 0
+            bench.host.abort()
+            if held:
+                hold_requests(dut)
+
+        e0_time = await hold_reset(dut, 1, failures, label, on_fall=release)
+        await after_reset(bench, e0_time, failures, label, held)
+        await ports_cleared(run, failures, label)
     assert not failures, "\n".join(failures[:40])
