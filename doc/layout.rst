@@ -101,39 +101,37 @@ line it cannot read.
 Results
 -------
 
-Slacks are in ps and wall times in seconds. The wall times were taken on a
-machine shared with other runs, at a load of three to four times its cores,
-so they are several times those of an idle machine.
+Slacks are in ps and wall times in seconds. The wall times of the release
+1.0 rows were taken on a machine shared with other runs, at a load of three
+to four times its cores, so they are several times those of an idle
+machine.
 
 Per unit, large build (``make pnr``):
 
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 unit      cells  area um2  util %  setup WC WNS  setup WC TNS  hold WC WNS  hold WC TNS  setup BC WNS  setup BC TNS  hold BC WNS  hold BC TNS  unrouted  DRC  equivalence  wall s
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
-skd_csr   5315   1138      44.0    466.9         0.0           28.8         0.0          601.9         0.0           35.5         0.0          0         0    proved       69
-skd_ens   7644   1092      42.6    560.3         0.0           26.2         0.0          638.6         0.0           7.1          0.0          0         0    proved       247
+skd_csr   5320   1143      44.2    493.3         0.0           22.3         0.0          610.1         0.0           32.7         0.0          0         0    proved       38
+skd_ens   7646   1092      42.7    638.3         0.0           28.0         0.0          686.3         0.0           6.8          0.0          0         0    proved       54
 skd_avar  8752   5098      41.1    568.8         0.0           23.3         0.0          662.6         0.0           23.1         0.0          0         0    proved       83
 skd_pm    12188  1874      43.4    40.9          0.0           24.5         0.0          591.1         0.0           18.8         0.0          0         0    proved       85
 skd_dnl   15981  32613     40.3    363.1         0.0           44.2         0.0          553.8         0.0           18.6         0.0          0         0    proved       200
 skd_srv   20245  2878      42.9    419.0         0.0           12.1         0.0          585.1         0.0           27.3         0.0          0         0    proved       428
 skd_gref  27797  4111      42.9    68.1          0.0           33.4         0.0          534.0         0.0           16.9         0.0          0         0    proved       334
-skd_alu   32314  4606      42.3    438.2         0.0           51.1         0.0          602.4         0.0           22.6         0.0          0         0    proved       1324
-skd_lbk   48322  6798      42.9    463.0         0.0           47.3         0.0          626.6         0.0           18.0         0.0          0         0    proved       830
+skd_alu   32627  4578      42.5    416.4         0.0           48.0         0.0          581.1         0.0           19.2         0.0          0         0    proved       262
+skd_lbk   56755  7998      43.0    346.2         0.0           43.5         0.0          520.5         0.0           18.3         0.0          0         0    proved       116
 skd_tod   49152  8152      42.6    313.0         0.0           37.6         0.0          558.2         0.0           23.4         0.0          0         0    proved       552
 skd_tsc   69913  11109     43.2    207.3         0.0           47.1         0.0          584.9         0.0           8.0          0.0          0         0    proved       1681
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 
-Every unit meets setup and hold at both corners, routes with no violation
-and no unrouted net, and is proved equal to its RTL. Each row is from a
-run of ``make pnr`` (with ``PNR_UNITS`` naming the units) on the release 1.0
-RTL, each on a clean clone. ``skd_csr``,
-``skd_avar``, ``skd_pm``, ``skd_gref`` and ``skd_tsc`` are from the first
-run, ``skd_srv`` and ``skd_lbk`` from the run after the servo and latency
-changes, ``skd_dnl`` from the run after its reset gating, and ``skd_ens``,
-``skd_tod`` and ``skd_alu`` from the run after the three timing rewrites.
-The proof of ``skd_alu`` ran out the default budget of 1800 s in the first
-run, on a machine at a load of about five times its cores, and the last
-run proved it with ``PNR_EQ_WALL=3000``.
+Every unit in the table meets setup and hold at both corners, routes with
+no violation and no unrouted net, and is proved equal to its RTL. Each row
+is from a run of ``make pnr`` with ``PNR_UNITS`` naming the unit. The rows
+of ``skd_csr``, ``skd_ens``, ``skd_alu`` and ``skd_lbk`` are from runs on
+the RTL of this tree (``skd_alu`` with ``PNR_EQ_WALL=3000``). The other
+rows are from runs on the release 1.0 RTL, and ``skd_tsc``, ``skd_tod``,
+``skd_dnl`` and ``skd_pm`` have changed since then. ``skd_twt`` is in the
+unit list but has not been laid out.
 
 Whole builds (``make pnr-top-small``, ``make pnr-top-large``):
 
