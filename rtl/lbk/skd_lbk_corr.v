@@ -167,6 +167,12 @@ module skd_lbk_corr #(
   end
 
   // STAGE 5: GATE COMPARE BY SEGMENT
+  // The seconds wrap modulo 2^48, so their top two bits are taken relative
+  // to the quadrant of gate_low, which puts gate_low in quadrant 2. Times
+  // within 2^46 s of the gate then keep their order across the wrap.
+  localparam QUAD_W = 2;
+  localparam [QUAD_W-1:0] QUAD_LOW = 2'd2;
+
   reg  [   TIME_W-1:0] time5_reg;
   reg  [    LAT_W-1:0] lat5_reg;
   reg                  range5_reg;
@@ -177,25 +183,38 @@ module skd_lbk_corr #(
   reg  [          2:1] equal_high5_reg;
   wire [`SKD_CH_W-1:0] channel4;
   wire                 cal4;
+  wire [   QUAD_W-1:0] low_quadrant;
+  wire [   TIME_W-1:0] time_key;
+  wire [   TIME_W-1:0] low_key;
+  wire [   TIME_W-1:0] high_key;
 
   assign channel4 = carry_reg[3][CARRY_W-1-:`SKD_CH_W];
-  assign cal4     = carry_reg[3][CARRY_W-`SKD_CH_W-`SKD_CODE_W-1];
+  assign cal4 = carry_reg[3][CARRY_W-`SKD_CH_W-`SKD_CODE_W-1];
+
+  assign low_quadrant = gate_low[TIME_W-1-:QUAD_W];
+  assign time_key = {
+    time4_reg[TIME_W-1-:QUAD_W] - low_quadrant + QUAD_LOW, time4_reg[TIME_W-QUAD_W-1:0]
+  };
+  assign low_key = {QUAD_LOW, gate_low[TIME_W-QUAD_W-1:0]};
+  assign high_key = {
+    gate_high[TIME_W-1-:QUAD_W] - low_quadrant + QUAD_LOW, gate_high[TIME_W-QUAD_W-1:0]
+  };
 
   always @(posedge clk) begin
     time5_reg           <= time4_reg;
     lat5_reg            <= lat4_reg;
     range5_reg          <= range4_reg;
     gate_candidate5_reg <= gate_valid && channel4 == gate_channel && !cal4;
-    below_low5_reg[0]   <= time4_reg[SEG_W-1:0] < gate_low[SEG_W-1:0];
-    below_low5_reg[1]   <= time4_reg[2*SEG_W-1:SEG_W] < gate_low[2*SEG_W-1:SEG_W];
-    below_low5_reg[2]   <= time4_reg[TIME_W-1:2*SEG_W] < gate_low[TIME_W-1:2*SEG_W];
-    equal_low5_reg[1]   <= time4_reg[2*SEG_W-1:SEG_W] == gate_low[2*SEG_W-1:SEG_W];
-    equal_low5_reg[2]   <= time4_reg[TIME_W-1:2*SEG_W] == gate_low[TIME_W-1:2*SEG_W];
-    above_high5_reg[0]  <= time4_reg[SEG_W-1:0] > gate_high[SEG_W-1:0];
-    above_high5_reg[1]  <= time4_reg[2*SEG_W-1:SEG_W] > gate_high[2*SEG_W-1:SEG_W];
-    above_high5_reg[2]  <= time4_reg[TIME_W-1:2*SEG_W] > gate_high[TIME_W-1:2*SEG_W];
-    equal_high5_reg[1]  <= time4_reg[2*SEG_W-1:SEG_W] == gate_high[2*SEG_W-1:SEG_W];
-    equal_high5_reg[2]  <= time4_reg[TIME_W-1:2*SEG_W] == gate_high[TIME_W-1:2*SEG_W];
+    below_low5_reg[0]   <= time_key[SEG_W-1:0] < low_key[SEG_W-1:0];
+    below_low5_reg[1]   <= time_key[2*SEG_W-1:SEG_W] < low_key[2*SEG_W-1:SEG_W];
+    below_low5_reg[2]   <= time_key[TIME_W-1:2*SEG_W] < low_key[TIME_W-1:2*SEG_W];
+    equal_low5_reg[1]   <= time_key[2*SEG_W-1:SEG_W] == low_key[2*SEG_W-1:SEG_W];
+    equal_low5_reg[2]   <= time_key[TIME_W-1:2*SEG_W] == low_key[TIME_W-1:2*SEG_W];
+    above_high5_reg[0]  <= time_key[SEG_W-1:0] > high_key[SEG_W-1:0];
+    above_high5_reg[1]  <= time_key[2*SEG_W-1:SEG_W] > high_key[2*SEG_W-1:SEG_W];
+    above_high5_reg[2]  <= time_key[TIME_W-1:2*SEG_W] > high_key[TIME_W-1:2*SEG_W];
+    equal_high5_reg[1]  <= time_key[2*SEG_W-1:SEG_W] == high_key[2*SEG_W-1:SEG_W];
+    equal_high5_reg[2]  <= time_key[TIME_W-1:2*SEG_W] == high_key[TIME_W-1:2*SEG_W];
   end
 
   // STAGE 6: GATE DECISION AND OUTPUT

@@ -1,5 +1,7 @@
 from collections import deque
 
+from timebase import fine_difference
+
 P_F = 136533
 LAT_SPAN = 16 * P_F
 GATE_HALF_MAX = 273066
@@ -250,8 +252,10 @@ class LbkModel:
             if out_cycle == c + 2 and "gate" not in record:
                 valid, channel, low, high = self.gate_history[c]
                 t = time_to_fine(record["time"])
+                inside = (fine_difference(t, time_to_fine(low)) >= 0
+                          and fine_difference(time_to_fine(high), t) >= 0)
                 record["gate"] = int(valid and channel == record["channel"] and not record["cal"]
-                                     and time_to_fine(low) <= t <= time_to_fine(high))
+                                     and inside)
         if accept and inp["s_fine_valid"]:
             ch = inp["s_fine_channel"]
             lat = self.lat_use[ch] if ch < self.n_ch else 0

@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import lbk_model as lm
 from testbench import start_clock, start_watchdog
+from timebase import TIME_WRAP
 
 P_EXACT = 136533 + 1 / 3  # coarse period in fine units
 PS_PER_FINE = 1000 / 65536
@@ -46,6 +47,9 @@ class Bench:
         self.rng = random.Random(seed)
         self.np_rng = np.random.default_rng(seed)
         self.time_base = time_base
+        # Added to the ToD words alone, because float times lose their fine
+        # units near the seconds wrap.
+        self.tod_offset = 0
         self.cycle = 0
         self.rst = 1
         self.prev_rst = 1
@@ -89,7 +93,7 @@ class Bench:
 
     # TIME BASE
     def tod_fine(self, coarse):
-        return self.time_base + (coarse * 25 * 65536) // 12
+        return self.tod_offset + self.time_base + (coarse * 25 * 65536) // 12
 
     def tod_true(self, coarse):
         return self.time_base + coarse * P_EXACT
@@ -647,6 +651,53 @@ async def gate_second_boundary(dut):
     await bench.run(200)
     kinds = [kind for _, _, kind, _ in bench.decided[-8:]]
     assert kinds == [lm.SAMPLE] * 8, kinds
+
+
+@cocotb.test()
+async def gate_seconds_wrap(dut):
+    """Gates that contain the 2^48 s wrap of the seconds, and gates that end
+    next to it with a live record on its other side."""
+    bench = await start(dut, seed=24, watchdog=20000)
+    setup_loop(bench, [0], 200, path=0)
+    bench.bedge_delay = None
+    bench.decide_delay = 40
+    bench.write(lm.GATE_HALF, 2 * lm.P_F)
+    bench.write(lm.GUARD, 0)
+    await bench.settle()
+    await bench.run(bench.tick_phase + 200 - bench.cycle)
+    bench.tod_offset = TIME_WRAP
+    last_second = lm.SEC_MOD - 1
+
+    # T_inj in ns from the wrap, and the live event in periods from the return
+    cases = ((-4, None), (-1, None), (0, None), (2, None), (-7, 3.5), (5, -3.5))
+    outcomes = []
+    for offset_ns, shift in cases:
+        count = len(bench.decided)
+        while len(bench.decided) == count:
+            await bench.run(1)
+        tick = bench.tick_phase + 200 * ((bench.cycle - bench.tick_phase) // 200 + 1)
+        bench.time_base = offset_ns * lm.FRAC_ONE - round((tick + 8) * P_EXACT)
+        await bench.run(tick + 9 - bench.cycle)
+        cycle, _, code = bench.pulses[-1]
+        assert cycle == tick + 8
+        live_before = len(bench.live_cycles.get(0, []))
+        if shift is not None:
+            bench.add_event(0, bench.tod_true(cycle) + code * P_EXACT / 256 + shift * lm.P_F)
+        await bench.run(tick + 60 - bench.cycle)
+        live = len(bench.live_cycles.get(0, [])) - live_before
+        sides = (bench.model.gate_low >> 46, bench.model.gate_high >> 46,
+                 [record["time"] >> 46 for record in bench.tagged])
+        outcomes.append((offset_ns, bench.decided[-1][2], bench.decided[-1][3], live, sides))
+
+    kinds = [(kind, tagged, live) for _, kind, tagged, live, _ in outcomes]
+    assert kinds == [(lm.SAMPLE, 1, 0)] * 4 + [(lm.SAMPLE, 1, 1)] * 2, outcomes
+    returns = set()
+    for offset_ns, _, _, _, (low, high, tagged) in outcomes[:4]:
+        assert (low, high) == (last_second, 0), f"gate of {offset_ns} ns does not contain the wrap"
+        returns.update(tagged)
+    assert returns == {last_second, 0}, "returns on one side of the wrap only"
+    assert outcomes[4][4][:2] == (last_second, last_second), "gate before the wrap"
+    assert outcomes[5][4][:2] == (0, 0), "gate after the wrap"
 
 
 @cocotb.test()
