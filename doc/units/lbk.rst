@@ -205,6 +205,9 @@ A record that enters in cycle i is tagged (``m_corr_gate`` high in i+6) when,
 in cycle i+4, ``gate_active`` is high, the record's channel is the open
 channel, its ``cal`` bit is low and G_low <= corrected time <= G_high. Every
 tagged record therefore has a corrected time of at most ``gate_end_time``.
+Both compares are taken modulo the 2^48 s wrap of the seconds and hold for
+corrected times within 2^46 s of G_low, so a gate that contains the wrap tags
+its return as any other gate does.
 
 Decision
 --------
