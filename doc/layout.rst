@@ -119,7 +119,7 @@ skd_dnl   15981  32613     40.3    363.1         0.0           44.2         0.0 
 skd_srv   20245  2878      42.9    419.0         0.0           12.1         0.0          585.1         0.0           27.3         0.0          0         0    proved       428
 skd_gref  27797  4111      42.9    68.1          0.0           33.4         0.0          534.0         0.0           16.9         0.0          0         0    proved       334
 skd_alu   32627  4578      42.5    416.4         0.0           48.0         0.0          581.1         0.0           19.2         0.0          0         0    proved       262
-skd_lbk   56755  7998      43.0    346.2         0.0           43.5         0.0          520.5         0.0           18.3         0.0          0         0    proved       116
+skd_lbk   57257  8026      43.0    377.9         0.0           40.8         0.0          564.8         0.0           15.3         0.0          0         0    proved       105
 skd_tod   49152  8152      42.6    313.0         0.0           37.6         0.0          558.2         0.0           23.4         0.0          0         0    proved       552
 skd_tsc   69913  11109     43.2    207.3         0.0           47.1         0.0          584.9         0.0           8.0          0.0          0         0    proved       1681
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
