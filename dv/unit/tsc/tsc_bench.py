@@ -6,8 +6,8 @@ from collections import defaultdict, deque
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from testbench import reset, start_clock
-from tsc_model import (PERIOD_FINE, TscModel, generation, linear_fine, order_before, pack,
-                       sort_key, tod, tod_stepped, unpack)
+from tsc_model import (PERIOD_FINE, TIME_WRAP, TscModel, generation, linear_fine, order_before,
+                       pack, sort_key, tod, tod_stepped, unpack)
 
 CORR_LATENCY = 8          # stamp to corrected bus in the testbench's dnl and lbk
 LBK_STAGES = 6            # latency lookup to corrected bus in skd_lbk
@@ -127,6 +127,10 @@ class TscBench:
 
     def time(self, n):
         return tod_stepped(self.t0, n, self.steps)
+
+    def unwrap(self, word):
+        """The time nearest T(0) that a 94-bit time can stand for."""
+        return self.t0 + (unpack(word) - self.t0 + TIME_WRAP // 2) % TIME_WRAP - TIME_WRAP // 2
 
     def add_step(self, cycle, amount):
         """A forward step of the time of day, pulsed on time_step in cycle."""
@@ -383,11 +387,12 @@ class TscBench:
             self.pipeline.append((n + self.corr_latency, record))
         if int(dut.m_rec_valid.value):
             self.out["stream"].append((int(dut.m_rec_channel.value),
-                                       unpack(int(dut.m_rec_time.value)),
+                                       self.unwrap(int(dut.m_rec_time.value)),
                                        int(dut.m_rec_flags.value)))
             self.shown(n, *self.out["stream"][-1][:2])
         if int(dut.m_fib_valid.value):
-            self.out["fib"].append((int(dut.m_fib_port.value), unpack(int(dut.m_fib_time.value)),
+            self.out["fib"].append((int(dut.m_fib_port.value),
+                                    self.unwrap(int(dut.m_fib_time.value)),
                                     int(dut.m_fib_generation.value)))
             self.shown(n, self.fib0 + self.out["fib"][-1][0], self.out["fib"][-1][1])
         if int(dut.m_hit_valid.value):
@@ -396,17 +401,17 @@ class TscBench:
         if int(dut.m_gnss_valid.value):
             self.out["gnss"].append((int(dut.m_gnss_coarse.value), int(dut.m_gnss_fine.value),
                                      int(dut.m_gnss_latency.value),
-                                     unpack(int(dut.m_gnss_time.value))))
+                                     self.unwrap(int(dut.m_gnss_time.value))))
             self.shown(n, self.gnss, self.out["gnss"][-1][3])
         if int(dut.m_bedge_valid.value):
             self.out["bedge"].append((int(dut.m_bedge_coarse.value), int(dut.m_bedge_fine.value),
                                       int(dut.m_bedge_latency.value),
-                                      unpack(int(dut.m_bedge_time.value))))
+                                      self.unwrap(int(dut.m_bedge_time.value))))
             self.shown(n, self.b, self.out["bedge"][-1][3])
         if int(dut.m_decision_valid.value):
             kind = int(dut.m_decision_kind.value)
             fields = (int(dut.m_decision_channel.value), int(dut.m_decision_coarse.value),
-                      int(dut.m_decision_fine.value), unpack(int(dut.m_decision_time.value)))
+                      int(dut.m_decision_fine.value), self.unwrap(int(dut.m_decision_time.value)))
             self.out["decisions"].append((kind, fields))
             if kind == SAMPLE_KIND:
                 self.shown(n, fields[0], fields[3])
@@ -426,7 +431,7 @@ class TscBench:
         self.stamp_count += 1
         got = (int(dut.m_stamp_channel.value), int(dut.m_stamp_code.value),
                int(dut.m_stamp_cal.value), int(dut.m_stamp_coarse.value),
-               unpack(int(dut.m_stamp_time.value)))
+               self.unwrap(int(dut.m_stamp_time.value)))
         want = (record.channel, record.code, int(record.cal), record.coarse, record.stamp)
         assert got == want, f"stamp in cycle {n}: got {got}, expected {want}"
         assert n == record.emit + 1, \

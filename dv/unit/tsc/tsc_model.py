@@ -9,6 +9,7 @@ PERIOD_EXACT = Fraction(25 * FINE_PER_NS, 12)
 CODE_DEPTH = 4
 CAPTURE_DELAY = 3
 EMIT_DELAY = 5                            # strobe cycle to the cycle its code leaves
+TIME_WRAP = (1 << 48) * NS_PER_SEC * FINE_PER_NS   # seconds wrap, fine units
 SAMPLE, COLLIDE, MISSING = 0, 1, 2
 FLAG_UNCAL, FLAG_COLLIDE, FLAG_LAT_RANGE = 1 << 0, 1 << 1, 1 << 3
 
@@ -27,8 +28,9 @@ def tod_stepped(t0, n, steps):
 
 
 def pack(total):
-    """Fine units since the epoch to the 94-bit {sec, ns, frac} format."""
-    ns_total, frac = divmod(total, FINE_PER_NS)
+    """Fine units since the epoch to the 94-bit {sec, ns, frac} format, with
+    the seconds modulo 2^48."""
+    ns_total, frac = divmod(total % TIME_WRAP, FINE_PER_NS)
     sec, ns = divmod(ns_total, NS_PER_SEC)
     return (sec << 46) | (ns << 16) | frac
 
