@@ -87,10 +87,15 @@ module skd_tsc_route #(
   localparam PORT_W = `SKD_FIB_W;
   localparam CHUNK_W = 32;
   localparam TOP_W = `SKD_TIME_W - 2 * CHUNK_W;
+  localparam QUAD_W = 2;
+  localparam [QUAD_W-1:0] QUAD_GRID = 2'd2;
 
   // COMPARE STAGE
   // The 94-bit compare against the grid time is split into three chunks
-  // here and combined in the next stage.
+  // here and combined in the next stage. The seconds wrap modulo 2^48, so
+  // their top two bits are taken relative to the quadrant of the grid time,
+  // which puts the grid in quadrant 2. Times within 2^46 s of the grid then
+  // keep their order across the wrap.
   reg                      cmp_valid_reg;
   reg  [         CH_W-1:0] cmp_channel_reg;
   reg  [  `SKD_CODE_W-1:0] cmp_code_reg;
@@ -114,8 +119,10 @@ module skd_tsc_route #(
   reg                      mid_equal_reg;
   reg                      low_at_least_reg;
 
-  wire [        TOP_W-1:0] time_top = s_time[2*CHUNK_W+:TOP_W];
-  wire [        TOP_W-1:0] grid_top = grid_time[2*CHUNK_W+:TOP_W];
+  wire [       QUAD_W-1:0] grid_quadrant;
+  wire [       QUAD_W-1:0] time_quadrant;
+  wire [        TOP_W-1:0] time_top;
+  wire [        TOP_W-1:0] grid_top;
   wire [      CHUNK_W-1:0] time_mid = s_time[CHUNK_W+:CHUNK_W];
   wire [      CHUNK_W-1:0] grid_mid = grid_time[CHUNK_W+:CHUNK_W];
   wire [      CHUNK_W-1:0] time_low = s_time[0+:CHUNK_W];
@@ -126,6 +133,12 @@ module skd_tsc_route #(
   wire [         CH_W-1:0] port_offset = s_channel - CH_FIB;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                     fiber = (s_channel >= CH_FIB) && ({1'b0, s_channel} < CH_FIB_END);
+
+  // QUADRANT ROTATION
+  assign grid_quadrant = grid_time[`SKD_TIME_W-1-:QUAD_W];
+  assign time_quadrant = s_time[`SKD_TIME_W-1-:QUAD_W] - grid_quadrant + QUAD_GRID;
+  assign time_top = {time_quadrant, s_time[2*CHUNK_W+:TOP_W-QUAD_W]};
+  assign grid_top = {QUAD_GRID, grid_time[2*CHUNK_W+:TOP_W-QUAD_W]};
 
   always @(posedge clk) begin
     if (rst) begin

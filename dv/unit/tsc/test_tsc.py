@@ -6,8 +6,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from testbench import start_watchdog
 from tsc_bench import (COUNT_NAMES, REG_CONFIG, REG_CONTROL, REG_COUNT, REG_DROP,
                        REG_ENABLE, REG_LEVEL, REG_STATUS, TscBench)
-from tsc_model import (COLLIDE, FLAG_COLLIDE, MISSING, PERIOD_FINE, SAMPLE, order_before, pack,
-                       sort_key, tod, unpack)
+from tsc_model import (COLLIDE, FLAG_COLLIDE, FINE_PER_NS, MISSING, PERIOD_FINE, SAMPLE,
+                       TIME_WRAP, order_before, pack, sort_key, tod, unpack)
 
 STATUS_OVERFLOW = 1 << 0
 
@@ -230,6 +230,57 @@ async def b_epoch_record(dut):
     assert len(want["bedge"]) == 5, want["bedge"]
     assert want["hits"], "no calibration hits"
     assert [k for k, _ in want["decisions"]] == [SAMPLE]
+    await check_status_clean(bench)
+
+
+async def wrap_epoch(bench, grid_lead, b_offsets):
+    """One tick whose grid time lies grid_lead fine units past the seconds
+    wrap, and B records at the given offsets from the wrap. Returns the
+    expected outputs, the grid time and the tick cycle."""
+    latency = bench.latency[bench.b]
+    tick_cycle = 400
+    bench.t0 = TIME_WRAP - tod(0, tick_cycle) + grid_lead
+    bench.ticks.clear()
+    await bench.restart()
+    bench.enable_all()
+    await bench.run(8)
+
+    grid = bench.add_tick(tick_cycle)
+    for offset in b_offsets:
+        bench.add_event(bench.b, TIME_WRAP + offset - bench.t0 + latency)
+    tick = next(cycle for cycle, time in bench.ticks.items() if time == grid)
+    await bench.settle()
+    return bench.check(bench.dut._log), grid, tick
+
+
+@cocotb.test()
+async def b_epoch_at_wrap(dut):
+    """B's epoch record when the seconds wrap between the grid time and B's
+    records, on either side."""
+    start_watchdog(dut.clk, 4000)
+    bench = TscBench(dut, seed=23)
+    bench.latency[bench.b] = 5 * PERIOD_FINE + 123
+    await bench.start()
+    ns = FINE_PER_NS
+
+    # Grid at second 0, a B record 2 ns before the wrap released after the tick
+    want, grid, tick = await wrap_epoch(bench, 3 * ns,
+                                        [-300 * ns, -100 * ns, -2 * ns, 50 * ns, 150 * ns])
+    assert grid >= TIME_WRAP
+    early = [r for r in bench.records if r.channel == bench.b and r.time < TIME_WRAP]
+    assert early and all(r.time < grid for r in early)
+    last_early = max(early, key=lambda r: r.time)
+    assert tick < last_early.emit, "the record before the wrap is stamped before the tick"
+    assert [t for *_, t in want["bedge"]] == [min(r.time for r in bench.records
+                                                  if r.channel == bench.b and r.time >= grid)]
+    assert want["bedge"][0][3] > TIME_WRAP
+
+    # Grid 20 ns before the wrap, B's first record after it 5 ns past the wrap
+    want, grid, _ = await wrap_epoch(bench, -20 * ns, [-60 * ns, 5 * ns, 100 * ns])
+    assert grid < TIME_WRAP
+    assert not [r for r in bench.records
+                if r.channel == bench.b and grid <= r.time < TIME_WRAP]
+    assert len(want["bedge"]) == 1 and want["bedge"][0][3] >= TIME_WRAP
     await check_status_clean(bench)
 
 
