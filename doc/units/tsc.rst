@@ -319,7 +319,9 @@ signal                  width value
   ``epoch_tick`` whose corrected time is at or after ``grid_time``, and
   which is not a loopback candidate (SAMPLE or COLLIDE). It is taken whether
   or not B is calibrating. No epoch record is taken between reset and the
-  first tick, and at most one per tick.
+  first tick, and at most one per tick. The compare with ``grid_time`` is
+  taken modulo the 2^48 s wrap of the seconds and holds for corrected times
+  within 2^46 s of ``grid_time``.
 - A record whose routing decision falls in the cycle of an ``epoch_tick`` is
   not an epoch record. Every record in the pipeline then predates the new
   grid time.
