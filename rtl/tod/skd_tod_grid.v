@@ -54,6 +54,7 @@ module skd_tod_grid (
   localparam [16:0] RESET_EPS = 17'd100000;
   localparam [4:0] MUL_START = 5'd22;  // 17 bits, the index and four segments
   localparam [4:0] MUL_INDEX = 5'd5;
+  localparam [1:0] QUADRANT_NEXT = 2'd2;
 
   // INTERVAL DECODE
   // An interval divides 10^6 us when it is 2^a 5^b with a and b up to 6, and
@@ -239,6 +240,14 @@ module skd_tod_grid (
   wire [19:0] next_us = (announce_reg && next_idx_reg == 17'd0) ? announce_us_reg : active_us_reg;
   wire ge_now = hi_gt_reg | (hi_eq_reg & (lo_gt_reg | (lo_eq_reg & ns_ge_reg)));
   wire tick_next = ge_now & (compare_generation_reg == generation_next);
+
+  // SECONDS ORDER ACROSS THE WRAP
+  // The seconds wrap modulo 2^48, so the top two bits of the time are taken
+  // relative to the quadrant of the next grid time, which sits in quadrant 2.
+  // The two are never more than a few seconds apart and keep their order.
+  wire [1:0] time_quadrant = time_sec[47:46] - next_sec_reg[47:46] + QUADRANT_NEXT;
+  wire [23:0] time_sec_key = {time_quadrant, time_sec[45:24]};
+  wire [23:0] next_sec_key = {QUADRANT_NEXT, next_sec_reg[45:24]};
 
   // FOLLOWING GRID POINT, TWO STAGES
   wire [16:0] next_idx_plus = next_idx_reg + 17'd1;
@@ -443,8 +452,8 @@ module skd_tod_grid (
       next_us_reg            <= next_us;
 
       // COMPARE
-      hi_gt_reg              <= time_sec[47:24] > next_sec_reg[47:24];
-      hi_eq_reg              <= time_sec[47:24] == next_sec_reg[47:24];
+      hi_gt_reg              <= time_sec_key > next_sec_key;
+      hi_eq_reg              <= time_sec_key == next_sec_key;
       lo_gt_reg              <= time_sec[23:0] > next_sec_reg[23:0];
       lo_eq_reg              <= time_sec[23:0] == next_sec_reg[23:0];
       ns_ge_reg              <= time_ns >= next_ns_reg;
