@@ -1392,3 +1392,83 @@ async def link_marks_random(dut):
     bench.check()
     assert sum(len(bench.marks(index)) for index in range(bench.n_fib)) >= 20
     assert len(bench.events["step_done"]) >= 2
+
+
+# SECONDS WRAP
+SEC_WRAP = 2**48
+STEP_SEC_MAX = 2**47 - 1           # largest seconds field a step takes
+LS_EPOCH_NUMBER = 3
+LS_GRID_SEC = 4
+
+
+async def step_short_of(bench, sec, intervals, interval_us, cycles):
+    """A host step whose remainder leaves the time about `cycles` cycles short of
+    the next grid time of the interval in force, at rate zero."""
+    remainder = ((interval_us * 1000) << 16) - (cycles * 25 * 2**16) // 12
+    return await bench.host_step(sec, intervals, remainder >> 16, remainder & 0xFFFF)
+
+
+async def read_epoch_numbers(bench, count):
+    """The next `count` ticks, each with the epoch number and grid seconds of the
+    load/store window read once the number is valid."""
+    reads = []
+    for _ in range(count):
+        tick = await bench.wait_tick()
+        await bench.wait_cycles(45)
+        number = await bench.ls_read(LS_EPOCH_NUMBER)
+        seconds = await bench.ls_read(LS_GRID_SEC)
+        reads.append((tick, number, seconds))
+    return reads
+
+
+def check_wrap(bench, interval_us, reads):
+    """The ticks read run from the last grid time before the wrap, one interval
+    apart, and the epoch number counts the seconds modulo the wrap."""
+    model_ticks = [n for n, row in enumerate(bench.model.run(len(bench.rows), bench.loop_rate_at))
+                   if row["tick"]]
+    design_ticks = [n for n, row in enumerate(bench.rows) if row["tick"]]
+    assert design_ticks == model_ticks, f"ticks at {design_ticks[-8:]}, expected {model_ticks[-8:]}"
+    expected = bench.check()
+    grid = {n: row["grid"] for n, row in enumerate(expected) if row["tick"]}
+    interval_ns = interval_us * 1000
+    period = interval_ns * 12 // 25
+    eps = 10**6 // interval_us
+    ticks = [tick for tick, _, _ in reads]
+    want = [SEC_WRAP * NS_PER_SEC + k * interval_ns for k in range(-1, len(reads) - 1)]
+    assert [grid.get(tick) for tick in ticks] == want, (
+        f"grid times {[grid.get(tick) for tick in ticks]} at ticks {ticks}, expected {want}")
+    assert [b - a for a, b in zip(ticks, ticks[1:])] == [period] * (len(ticks) - 1), (
+        f"ticks at {ticks}, expected {period} cycles apart")
+    for tick, number, seconds in reads:
+        sec, ns = divmod(grid[tick], NS_PER_SEC)
+        own = ((sec % SEC_WRAP) * eps + ns // interval_ns) % 2**64
+        assert (number, seconds) == (own, sec % SEC_WRAP), (
+            f"tick {tick}: epoch number {number}, seconds {seconds}, "
+            f"expected {own}, {sec % SEC_WRAP}")
+
+
+@cocotb.test()
+async def epoch_tick_across_wrap(dut):
+    """Ticks at 10 us from the last grid time before the seconds wrap to second 0."""
+    bench = await make_bench(dut, 26000)
+    await step_short_of(bench, STEP_SEC_MAX, 99_999, 10, 1040)
+    await wait_step_done(bench)
+    await step_short_of(bench, STEP_SEC_MAX, 99_997, 10, 300)
+    await wait_step_done(bench)
+    reads = await read_epoch_numbers(bench, 4)
+    check_wrap(bench, 10, reads)
+
+
+@cocotb.test()
+async def epoch_tick_across_wrap_16us(dut):
+    """The same at 16 us, which the interval change puts in force a second after
+    the first step."""
+    bench = await make_bench(dut, 40000)
+    await bench.set_interval(16)
+    await step_short_of(bench, STEP_SEC_MAX, 99_997, 10, 1040)
+    await wait_change(bench, 4)
+    await step_short_of(bench, STEP_SEC_MAX, 62_497, 16, 300)
+    await wait_step_done(bench)
+    reads = await read_epoch_numbers(bench, 3)
+    check_wrap(bench, 16, reads)
+

@@ -6,6 +6,7 @@ FINE = Fraction(1, 2**16)            # port fraction unit, ns
 NS_PER_SEC = 10**9
 P_FINE = 136533
 BOUND_CAP = 25 * 2**36
+SEC_WRAP = 2**48
 
 # Latencies, in cycles, as given in the unit specification
 TAKE_LEAD = 6          # rate, bound and slews are taken 6 cycles before epoch_tick
@@ -31,9 +32,10 @@ def to_fine(t):
 
 
 def fine_to_port(fine):
+    # The model counts seconds without bound, and the port holds them modulo 2^48.
     ns_total, frac = divmod(fine, 2**16)
     sec, ns = divmod(ns_total, NS_PER_SEC)
-    return (sec << 46) | (ns << 16) | frac
+    return ((sec % SEC_WRAP) << 46) | (ns << 16) | frac
 
 
 def port_to_fine(value):
