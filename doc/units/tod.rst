@@ -55,6 +55,9 @@ after reset.
 
 Grid times are whole seconds of T plus multiples of I. After reset the
 current grid time is 0 with epoch index 0 and the next grid time is I.
+The grid time that follows the last one of second 2^48 - 1 is second 0, and
+the tick takes time order modulo the seconds wrap, so the ticks stay one
+interval apart across it.
 
 - ``epoch_tick`` is high in the first cycle n with ``tod_time`` at or past
   the next grid time G. From that cycle ``grid_time`` is G, and the next grid
