@@ -1,12 +1,14 @@
 import cocotb
 
-from epoch_bench import AG_VALID, AB_VALID, BG_VALID, EpochRun
+from board_bench import PulseMonitor
+from epoch_bench import AG_VALID, AB_VALID, BG_VALID, IRQ_STATUS, EpochRun
+from fiber_bench import LinkMarkMonitor
 from gnss_bench import EPOCHS_PER_S, FINE_PER_S, INTERVAL_CYCLES, INTERVAL_FINE
 from gref import ACQUISITION, TRACKING
 from records import check_stream
 from stamp_bench import StampBench
 from timebase import FINE_PER_NS, NS_PER_S, TIME_WRAP, fine_difference
-from top_bench import TOD, TopBench
+from top_bench import TOD, TWT, TopBench
 
 UTC_FRACTION_PS = 0.3e12 + 1234.5
 LEAD_PS = 40_000.0
@@ -20,6 +22,16 @@ STEP_SEC_HI = TOD + 0x054
 STEP_INTERVALS = TOD + 0x058
 STEP_DONE = 1 << 2
 STEP_ERRORS = 0x3                    # config error, step refused
+OUT_PERIOD = TOD + 0x100
+OUT_ENABLE = TOD + 0x110
+
+# FIBER PORT 0
+LINK_CONTROL = TWT + 0x000
+LINK_STATUS = TWT + 0x004
+LINK_PHASE = TWT + 0x010
+MARK_PHASE_NS = 1000
+
+IRQ_OVERRUN = 1 << 8
 
 
 def count_before_wrap(cycle):
@@ -181,3 +193,85 @@ async def test_seconds_wrap(dut):
     if not events & STEP_DONE or events & STEP_ERRORS:
         failures.append(f"EVENTS {events:#x} after the steps")
     assert not failures, "\n".join(failures[:30])
+
+
+@cocotb.test()
+async def test_epochs_across_seconds_wrap(dut):
+    # Steps of 2^47 - 1 s and then of the seconds and intervals left bring
+    # the grid to three intervals before the end of second 2^48 - 1, with
+    # GNSS pulses and B's edges running. Each epoch on both sides of the
+    # wrap is checked against the model: its decision and phase set, one
+    # epoch interrupt and one published set per tick, the link mark of
+    # port 0 at its grid time plus the phase with the epoch's tag, and
+    # pulse output 0 at every interval from the wrap on.
+    epochs_after = 3
+    run = EpochRun(dut, 75, UTC_FRACTION_PS, LEAD_PS, 60_000)
+    await run.start()
+    bench, tod = run.bench, run.stamp.tod
+    marks = []
+
+    def on_mark(port, cycle, code, _):
+        if port == 0:
+            marks.append((cycle, code))
+
+    LinkMarkMonitor(dut, bench.cycles, run.stamp.clock, bench.n_fib, on_mark).start()
+    pulses = PulseMonitor(dut, bench.cycles, run.stamp.clock, bench.n_out).start()
+    await bench.write(LINK_PHASE, MARK_PHASE_NS)
+    await bench.write(LINK_CONTROL, 1)
+    link_enabled = bench.cycles.now()
+
+    # STEPS TO THE END OF SECOND 2^48 - 1
+    await run.request_step(MAX_STEP_SECONDS, 0, 0)
+    await run.epoch(label="step")
+    grid = run.grid + INTERVAL_FINE
+    seconds = TIME_WRAP // FINE_PER_S - 1 - grid // FINE_PER_S
+    intervals = EPOCHS_PER_S - 3 - grid % FINE_PER_S // INTERVAL_FINE
+    await run.request_step(seconds, intervals, 0)
+    await run.epoch(label="step")
+    assert run.grid == TIME_WRAP - 3 * INTERVAL_FINE, f"grid {run.grid} after the steps"
+
+    # The output's first target is the next whole second, which is the wrap.
+    await bench.write(OUT_PERIOD, INTERVAL_FINE // 65_536)
+    await bench.write(OUT_ENABLE, 1)
+    enabled = bench.cycles.now()
+
+    tags = []
+    while run.grid < TIME_WRAP + epochs_after * INTERVAL_FINE:
+        result = await run.epoch(label="wrap")
+        tags.append((result["tick"], await bench.read(LINK_STATUS) >> 16,
+                     result["grid"] // INTERVAL_FINE & 0xFFFF))
+    end = bench.cycles.now()
+
+    # EPOCH TICKS
+    dut._log.info(f"epoch interrupt after each tick by {run.check_ticks()} cycles")
+    overrun = await bench.read(IRQ_STATUS) & IRQ_OVERRUN
+    if overrun:
+        run.failures.append("epoch program overrun across the wrap")
+    for tick, seen, expected in tags:
+        if seen != expected:
+            run.failures.append(f"tag of the link mark after tick {tick}: {seen}, model {expected}")
+
+    # LINK MARKS AND PULSE OUTPUT
+    staging = min(result["tick"] for result in run.results if result["tick"] > link_enabled)
+    expected_marks = [tod.pulse(result["grid"] + MARK_PHASE_NS * 65_536, result["tick"] + 8)
+                      for result in run.results if result["tick"] > staging]
+    if marks != expected_marks:
+        run.failures.append(f"link marks (cycle, code) {marks}, model {expected_marks}")
+    expected_pulses = []
+    target, first = TIME_WRAP, enabled + 12
+    while True:
+        cycle, code = tod.pulse(target, first)
+        if cycle >= end - 8:
+            break
+        expected_pulses.append((cycle, code))
+        target, first = target + INTERVAL_FINE, cycle + 6
+    seen_pulses = [(cycle, code) for cycle, code, _ in pulses.pulses[0]]
+    if seen_pulses != expected_pulses or len(expected_pulses) != epochs_after + 1:
+        run.failures.append(f"output 0 (cycle, code) {seen_pulses}, model {expected_pulses}")
+
+    await run.check_counters()
+    dut._log.info(f"epochs {summary(run)}")
+    wrap_epoch = [result for result in run.results if result["grid"] == TIME_WRAP]
+    if not wrap_epoch or not wrap_epoch[0]["model_flags"] & AB_VALID:
+        run.failures.append("the model has no A-B reading in the epoch of the wrap")
+    assert not run.failures, "\n".join(run.failures[:30])
