@@ -1,5 +1,6 @@
 import cocotb
 
+from board import OscillatorB
 from board_bench import PulseMonitor
 from epoch_bench import AG_VALID, AB_VALID, BG_VALID, IRQ_STATUS, EpochRun
 from fiber_bench import LinkMarkMonitor
@@ -32,6 +33,11 @@ LINK_PHASE = TWT + 0x010
 MARK_PHASE_NS = 1000
 
 IRQ_OVERRUN = 1 << 8
+
+# OSCILLATOR B
+B_OFFSET = 2e-4
+B_FIRST_EDGE_PS = 40_000.0
+B_LEAD_CYCLES = 20                   # window before the tick for the edge of the wrap case
 
 
 def count_before_wrap(cycle):
@@ -205,7 +211,14 @@ async def test_epochs_across_seconds_wrap(dut):
     # port 0 at its grid time plus the phase with the epoch's tag, and
     # pulse output 0 at every interval from the wrap on.
     epochs_after = 3
-    run = EpochRun(dut, 75, UTC_FRACTION_PS, LEAD_PS, 60_000)
+    run = EpochRun(dut, 75, UTC_FRACTION_PS, LEAD_PS, 60_000, b_offset=B_OFFSET)
+
+    # B is placed so that one of its edges is sampled shortly before the tick
+    # at the wrap and routed after it. Its record lies before the grid time
+    # and must not be taken. At 2e-4 off A neighbouring edges read codes two
+    # or three apart, so x_AB tells the two records apart.
+    oscillator_b = OscillatorB(offset=B_OFFSET, seed=76, start_ps=B_FIRST_EDGE_PS)
+    run.stamp.oscillator_b = run.stamp.driver.oscillator_b = oscillator_b
     await run.start()
     bench, tod = run.bench, run.stamp.tod
     marks = []
@@ -274,4 +287,13 @@ async def test_epochs_across_seconds_wrap(dut):
     wrap_epoch = [result for result in run.results if result["grid"] == TIME_WRAP]
     if not wrap_epoch or not wrap_epoch[0]["model_flags"] & AB_VALID:
         run.failures.append("the model has no A-B reading in the epoch of the wrap")
+    else:
+        edges = [strobe for strobe in run.stamp.driver.driven if strobe.kind == "bedge"]
+        before = [strobe for strobe in edges if run.gnss.record_time(strobe) < TIME_WRAP][-1]
+        after = next(strobe for strobe in edges if run.gnss.record_time(strobe) >= TIME_WRAP)
+        tick = wrap_epoch[0]["tick"]
+        if not tick - B_LEAD_CYCLES <= before.coarse < tick or before.code == after.code:
+            run.failures.append(f"B edge before the wrap at cycle {before.coarse} code "
+                                f"{before.code}, after it {after.code}, tick {tick}: "
+                                f"the case was not reached")
     assert not run.failures, "\n".join(run.failures[:30])
