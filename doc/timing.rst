@@ -39,34 +39,35 @@ both.
 With the fiber ports
 ~~~~~~~~~~~~~~~~~~~~
 
-The fiber ports roughly double the block. On the present tree the large
-build misses the clock and the small build meets it:
+The fiber ports roughly double the block. On the present tree both builds
+miss the clock:
 
 =================================  ============  ============
 Figure                             large         small
 =================================  ============  ============
-Cells                              545,141       355,108
-Registers                          147,648       98,588
-Cell area                          120,790 um^2  70,289 um^2
-Setup WNS, report                  -140.9 ps     0.0 ps
-Setup TNS, report                  -4,207.8 ps   0.0 ps
-Failing endpoints, report          107           0
-Worst slack, report                -140.9 ps     +34.1 ps
-Setup slack, layout estimate       +14 ps        +62 ps
+Cells                              543,090       355,935
+Registers                          147,564       98,588
+Cell area                          120,601 um^2  70,155 um^2
+Setup WNS, report                  -128.6 ps     -47.8 ps
+Setup TNS, report                  -5,957.8 ps   -57.6 ps
+Failing endpoints, report          129           3
+Worst slack, report                -128.6 ps     -47.8 ps
+Setup slack, layout estimate       +1 ps         0 ps
 =================================  ============  ============
 
 Both were measured by ``make synth`` and ``make synth-small``. The large
 build's worst paths run from the operand select of a fiber port's
 calibration adder into its first part sum (``u_twt.g_port[*].u_cal``, down
-to -140.9 ps), from ``skd_pm``'s reference stage (-94.9 ps) and in the
-sequencer's register file (-48.4 ps), which this change did not touch. Runs
-of earlier trees of this change gave -84.2 ps (worst paths from ``rst``
-into the capture unit's group FIFO and the sawtooth FIFO) and, at high
-effort, -180.2 ps, each with its worst paths in other units. The fiber unit
-alone, synthesized as its own top by ``make pnr-synth-skd_twt``, meets the
-clock with +92.6 ps. Most failing paths start at ``rst`` or at the select
-of a wide mux, whose buffer trees grew with the block. The miss is listed in
-the known issues.
+to -128.6 ps), from the link-mark stages of ``skd_tod`` (-86.7 ps) and in
+the sequencer's register file (-59.6 ps). The small build fails only from
+the upper half of the sequencer's 64-bit add into the hold stage of its
+register file (-47.8 ps). These paths move by up to 150 ps between closely
+related trees: the small build met the clock with +34.1 ps on the tree
+before the latest defect fixes, none of which touches these paths. The
+fiber unit alone, synthesized as its own top by ``make pnr-synth-skd_twt``,
+meets the clock with +92.6 ps. Most failing paths of the large build start
+at ``rst`` or at the select of a wide mux, whose buffer trees grew with the
+block. The miss is listed in the known issues.
 
 Release 1.0
 ~~~~~~~~~~~
