@@ -116,12 +116,10 @@ these items stand until they are:
   two attempts. The next step is a registered reset tree per unit,
   registered operand selects in the calibration adder and a register
   between the sequencer's upper add and its register file's hold stage.
-- Both whole-build layouts were not run on the RTL of this change, and
-  ``make pnr`` only in part. ``skd_twt`` is in the unit list of ``make
-  pnr`` but has not been laid out, and ``skd_tsc``, ``skd_tod``,
-  ``skd_dnl`` and ``skd_pm`` were laid out only in their release 1.0 form.
-  ``skd_csr``, ``skd_ens``, ``skd_alu`` and ``skd_lbk`` are laid out and
-  proved on the RTL of this tree (doc/layout.rst).
+- ``skd_twt`` is in the unit list of ``make pnr`` but has not been laid
+  out, and both whole-build layouts were not run on the RTL of this change.
+  Every other unit is laid out and proved on the RTL of this tree
+  (doc/layout.rst).
 - The pairing of replies with table entries and marks is model-checked
   (``make model``, outside CI, formal/model/README.rst), but no SymbiYosys
   proof covers ``skd_twt`` or the delivery bound, and ``make gate`` was not
@@ -171,8 +169,7 @@ were proved are those of the units.
   build from an earlier tree, before the reorder buffer's insert-cycle
   change. A whole build takes over an hour on six cores, and the machine
   time of the release went to the unit layouts, synthesis and CI. The unit
-  layouts of ``make pnr`` are of the release 1.0 RTL, except those of
-  ``skd_csr``, ``skd_ens``, ``skd_alu`` and ``skd_lbk`` (doc/layout.rst).
+  layouts of ``make pnr`` are of the RTL of this tree (doc/layout.rst).
 - ``make pnr``: the proof of ``skd_alu`` can end without an answer at the
   default wall budget of 1800 s on a loaded machine. It did so in two
   release runs, at loads of three to five times the cores, and was proved

@@ -101,10 +101,9 @@ line it cannot read.
 Results
 -------
 
-Slacks are in ps and wall times in seconds. The wall times of the release
-1.0 rows were taken on a machine shared with other runs, at a load of three
-to four times its cores, so they are several times those of an idle
-machine.
+Slacks are in ps and wall times in seconds. The unit wall times were taken
+on an 8-core machine shared with other runs, one to three units at a time.
+The whole-build wall times are of their own runs, described below.
 
 Per unit, large build (``make pnr``):
 
@@ -113,25 +112,22 @@ unit      cells  area um2  util %  setup WC WNS  setup WC TNS  hold WC WNS  hold
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 skd_csr   5320   1143      44.2    493.3         0.0           22.3         0.0          610.1         0.0           32.7         0.0          0         0    proved       38
 skd_ens   7646   1092      42.7    638.3         0.0           28.0         0.0          686.3         0.0           6.8          0.0          0         0    proved       54
-skd_avar  8752   5098      41.1    568.8         0.0           23.3         0.0          662.6         0.0           23.1         0.0          0         0    proved       83
-skd_pm    12188  1874      43.4    40.9          0.0           24.5         0.0          591.1         0.0           18.8         0.0          0         0    proved       85
-skd_dnl   15981  32613     40.3    363.1         0.0           44.2         0.0          553.8         0.0           18.6         0.0          0         0    proved       200
-skd_srv   20245  2878      42.9    419.0         0.0           12.1         0.0          585.1         0.0           27.3         0.0          0         0    proved       428
-skd_gref  27797  4111      42.9    68.1          0.0           33.4         0.0          534.0         0.0           16.9         0.0          0         0    proved       334
+skd_avar  8752   5098      41.1    568.8         0.0           23.3         0.0          662.6         0.0           23.1         0.0          0         0    proved       61
+skd_pm    12682  1937      43.8    65.1          0.0           20.6         0.0          570.2         0.0           20.0         0.0          0         0    proved       53
+skd_dnl   18356  32873     40.4    272.7         0.0           50.1         0.0          498.4         0.0           21.0         0.0          0         0    proved       72
+skd_srv   20245  2878      42.9    419.0         0.0           12.1         0.0          585.1         0.0           27.3         0.0          0         0    proved       70
+skd_gref  27793  4110      42.9    72.4          0.0           34.5         0.0          530.6         0.0           17.1         0.0          0         0    proved       78
 skd_alu   32627  4578      42.5    416.4         0.0           48.0         0.0          581.1         0.0           19.2         0.0          0         0    proved       262
 skd_lbk   57257  8026      43.0    377.9         0.0           40.8         0.0          564.8         0.0           15.3         0.0          0         0    proved       105
-skd_tod   49152  8152      42.6    313.0         0.0           37.6         0.0          558.2         0.0           23.4         0.0          0         0    proved       552
-skd_tsc   69913  11109     43.2    207.3         0.0           47.1         0.0          584.9         0.0           8.0          0.0          0         0    proved       1681
+skd_tod   68923  10942     43.8    154.2         0.0           51.8         0.0          421.0         0.0           19.6         0.0          0         0    proved       149
+skd_tsc   84010  13716     43.3    69.4          0.0           42.2         0.0          412.5         0.0           7.3          0.0          0         0    proved       165
 ========  =====  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 
 Every unit in the table meets setup and hold at both corners, routes with
 no violation and no unrouted net, and is proved equal to its RTL. Each row
-is from a run of ``make pnr`` with ``PNR_UNITS`` naming the unit. The rows
-of ``skd_csr``, ``skd_ens``, ``skd_alu`` and ``skd_lbk`` are from runs on
-the RTL of this tree (``skd_alu`` with ``PNR_EQ_WALL=3000``). The other
-rows are from runs on the release 1.0 RTL, and ``skd_tsc``, ``skd_tod``,
-``skd_dnl`` and ``skd_pm`` have changed since then. ``skd_twt`` is in the
-unit list but has not been laid out.
+is from a run of ``make pnr`` with ``PNR_UNITS`` naming the units, on the
+RTL of this tree (``skd_alu`` with ``PNR_EQ_WALL=3000``). ``skd_twt`` is in
+the unit list but has not been laid out.
 
 Whole builds (``make pnr-top-small``, ``make pnr-top-large``):
 
