@@ -59,3 +59,26 @@ class TopBench:
 
     async def write(self, address, data):
         await self.host.write_ok(address, data)
+
+
+# HOST STEP
+STEP_INTERVAL_CYCLES = 4800            # the reset interval of 10 us
+
+
+async def host_step(bench, tod, seconds, intervals, remainder_fine=0, margin=100):
+    """Writes a step just after the next tick, so that it applies at the one
+    after, and steps the time-of-day model with it. intervals may be a
+    function of the time at the applying tick."""
+    tick = (bench.cycles.now() // STEP_INTERVAL_CYCLES + 1) * STEP_INTERVAL_CYCLES
+    await bench.cycles.fall(tick + margin)
+    applied = tick + STEP_INTERVAL_CYCLES
+    if callable(intervals):
+        intervals = intervals(tod.fine(applied + 7))
+    for offset, value in ((0x050, seconds & 0xFFFFFFFF), (0x054, (seconds >> 32) & 0xFFFF),
+                          (0x058, intervals), (0x05C, remainder_fine >> 16),
+                          (0x060, remainder_fine & 0xFFFF)):
+        await bench.write(TOD + offset, value)
+    await bench.write(TOD + 0x000, 2)
+    assert bench.cycles.now() + 35 < applied, "step request too late in its epoch"
+    tod.step(applied, seconds, intervals, remainder_fine)
+    return applied

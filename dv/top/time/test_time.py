@@ -4,7 +4,7 @@ from board import OscillatorA
 from board_bench import PulseMonitor
 from timebase import FINE_PER_NS, NS_PER_S, P_PS
 from tod import TimeOfDay
-from top_bench import CSR, TOD, TopBench
+from top_bench import CSR, TOD, TopBench, host_step
 
 INTERVAL_CYCLES = 4800
 FINE_PER_S = NS_PER_S * FINE_PER_NS
@@ -16,11 +16,6 @@ EVENTS = TOD + 0x008
 SNAP = TOD + 0x010
 INTERVAL = TOD + 0x030
 INTERVAL_ACTIVE = TOD + 0x034
-STEP_SEC_LO = TOD + 0x050
-STEP_SEC_HI = TOD + 0x054
-STEP_INTERVALS = TOD + 0x058
-STEP_NS = TOD + 0x05C
-STEP_FRAC = TOD + 0x060
 SKIP_TOTAL = TOD + 0x078
 
 
@@ -35,32 +30,6 @@ async def snapshot(bench):
     ns = await bench.read(SNAP + 12) & 0x3FFFFFFF
     frac = await bench.read(SNAP + 16) & 0xFFFF
     return coarse, (sec * NS_PER_S + ns) * FINE_PER_NS + frac
-
-
-async def after_tick(bench, margin=100):
-    # Move to a fixed distance after the next tick, so that a request lands
-    # well inside one epoch and its tick is known.
-    now = bench.cycles.now()
-    tick = (now // INTERVAL_CYCLES + 1) * INTERVAL_CYCLES
-    await bench.cycles.fall(tick + margin)
-    return tick
-
-
-async def host_step(bench, model, seconds, intervals, remainder_fine):
-    # intervals may be a function of the time at the applying tick.
-    tick = await after_tick(bench)
-    applied = tick + INTERVAL_CYCLES
-    if callable(intervals):
-        intervals = intervals(model.fine(applied + 7))
-    await bench.write(STEP_SEC_LO, seconds & 0xFFFFFFFF)
-    await bench.write(STEP_SEC_HI, (seconds >> 32) & 0xFFFF)
-    await bench.write(STEP_INTERVALS, intervals)
-    await bench.write(STEP_NS, remainder_fine >> 16)
-    await bench.write(STEP_FRAC, remainder_fine & 0xFFFF)
-    await bench.write(CONTROL, 2)
-    assert bench.cycles.now() + 35 < applied, "step request too late in its epoch"
-    model.step(applied, seconds, intervals, remainder_fine)
-    return applied
 
 
 def intervals_to_second(leave):

@@ -9,18 +9,14 @@ from gref import ACQUISITION, TRACKING
 from records import check_stream
 from stamp_bench import StampBench
 from timebase import FINE_PER_NS, NS_PER_S, TIME_WRAP, fine_difference
-from top_bench import TOD, TWT, TopBench
+from top_bench import TOD, TWT, TopBench, host_step
 
 UTC_FRACTION_PS = 0.3e12 + 1234.5
 LEAD_PS = 40_000.0
 MAX_STEP_SECONDS = (1 << 47) - 1     # largest value of the signed seconds field
 
 # TOD REGISTERS
-CONTROL = TOD + 0x000
 EVENTS = TOD + 0x008
-STEP_SEC_LO = TOD + 0x050
-STEP_SEC_HI = TOD + 0x054
-STEP_INTERVALS = TOD + 0x058
 STEP_DONE = 1 << 2
 STEP_ERRORS = 0x3                    # config error, step refused
 OUT_PERIOD = TOD + 0x100
@@ -121,23 +117,6 @@ async def test_wrap_in_acquisition_window(dut):
     if ACQUISITION not in modes(run) or modes(run)[-1] != TRACKING:
         run.failures.append(f"model modes {modes(run)}, the case was not reached")
     assert not run.failures, "\n".join(run.failures[:30])
-
-
-async def host_step(bench, tod, seconds, intervals):
-    # Written just after a tick, so the step applies at the next one.
-    # intervals may be a function of the time that the step first shows in.
-    tick = (bench.cycles.now() // INTERVAL_CYCLES + 1) * INTERVAL_CYCLES
-    await bench.cycles.fall(tick + 100)
-    applied = tick + INTERVAL_CYCLES
-    if callable(intervals):
-        intervals = intervals(tod.fine(applied + 7))
-    await bench.write(STEP_SEC_LO, seconds & 0xFFFFFFFF)
-    await bench.write(STEP_SEC_HI, (seconds >> 32) & 0xFFFF)
-    await bench.write(STEP_INTERVALS, intervals)
-    await bench.write(CONTROL, 2)
-    assert bench.cycles.now() + 35 < applied, "step request too late in its epoch"
-    tod.step(applied, seconds, intervals, 0)
-    return applied
 
 
 def intervals_to_end(epochs):
