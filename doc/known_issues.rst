@@ -321,9 +321,3 @@ time or in the records, and what it does about it.
   its slope by up to 3 x 2^-56 / (N I) per second (I in seconds). At a 10
   us interval and N = 64 this is 6.5e-14 per second. The host relies on
   the fitted slope only at long intervals.
-- STREAM_LEVEL counts the records in the stream's FIFO and in its output
-  stage, but not a record in the one cycle between its FIFO read and its
-  write into the output stage. While records move on to ``m_axis`` the
-  register can therefore read one below the records waiting. This was found
-  by reading the RTL and no test checks it. The host takes the level as a
-  fill estimate and counts records from the stream itself.

@@ -42,7 +42,10 @@ Timestamp stream
 
 Records from the routing stage are written to a FIFO of 64 records followed by
 an output stage of up to 4 records, so up to 68 records can wait for
-``m_axis_tready``. Every record offered to the stream takes the next 16-bit
+``m_axis_tready``. ``stream_level`` holds every record that has been written
+and not yet taken on ``m_axis``, including a record that is being moved from
+the FIFO to the output stage. It changes in the cycle after the write or the
+transfer. Every record offered to the stream takes the next 16-bit
 sequence number, also when it is dropped. A record that finds the FIFO full is
 dropped and counted, and the next record that is written carries the LOSS
 flag. The drop count saturates at 2^32 - 1, and a host clear in the cycle of

@@ -1,5 +1,7 @@
 // Binds the host interface checker.
-bind skd_csr skd_csr_checker u_skd_csr_checker (
+bind skd_csr skd_csr_checker #(
+    .LEVEL_W(STREAM_ADDR_W + 2)
+) u_skd_csr_checker (
     .clk                (clk),
     .rst                (rst),
     .s_axil_awvalid     (s_axil_awvalid),
@@ -22,6 +24,8 @@ bind skd_csr skd_csr_checker u_skd_csr_checker (
     .m_reg_ack          (m_reg_ack),
     .stream_read_pending(u_stream.read_pending_reg),
     .stream_out_ready   (u_stream.out_s_ready),
+    .stream_push        (u_stream.push),
+    .stream_level       (u_stream.level),
     .irq_events         (irq_events),
     .irq_status         (irq_status_reg),
     .irq                (irq)

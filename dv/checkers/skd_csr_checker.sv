@@ -1,7 +1,9 @@
 // Bound checks of the host interface and the stream.
 `include "skd_defines.vh"
 
-module skd_csr_checker (
+module skd_csr_checker #(
+    parameter LEVEL_W = 8
+) (
     input logic        clk,
     input logic        rst,
     input logic        s_axil_awvalid,
@@ -24,6 +26,8 @@ module skd_csr_checker (
     input logic [`SKD_NUM_UNIT_WIN-1:0] m_reg_ack,
     input logic        stream_read_pending,
     input logic        stream_out_ready,
+    input logic        stream_push,
+    input logic [LEVEL_W-1:0] stream_level,
     input logic [`SKD_IRQ_W-1:0] irq_events,
     input logic [`SKD_IRQ_W-1:0] irq_status,
     input logic        irq
@@ -61,6 +65,20 @@ module skd_csr_checker (
   // STREAM OUTPUT STAGE NEVER REFUSES A READ WORD
   a_out_room : assert property (
     @(posedge clk) disable iff (rst) stream_read_pending |-> stream_out_ready);
+
+  // STREAM LEVEL IS EVERY RECORD PUSHED AND NOT YET TRANSFERRED
+  logic [LEVEL_W-1:0] stream_waiting;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stream_waiting <= '0;
+    end else begin
+      stream_waiting <= stream_waiting + LEVEL_W'(stream_push) - LEVEL_W'(m_axis_tvalid && m_axis_tready);
+    end
+  end
+
+  a_stream_level : assert property (
+    @(posedge clk) disable iff (rst) stream_level == stream_waiting);
 
   // INTERRUPT LINE IS LOW IN RESET
   a_irq_reset : assert property (@(posedge clk) rst |=> !irq);

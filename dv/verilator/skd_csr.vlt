@@ -40,3 +40,6 @@ public_flat_rd -module "skd_csr" -var "m_reg_wdata"
 public_flat_rw -module "skd_csr" -var "m_reg_ack"
 public_flat_rw -module "skd_csr" -var "m_reg_rdata"
 public_flat_rw -module "skd_csr" -var "m_reg_err"
+
+// STREAM LEVEL
+public_flat_rd -module "skd_csr" -var "stream_level"

@@ -156,9 +156,13 @@ module skd_csr_stream #(
   // The read is issued only with room in the output stage, so it never refuses.
   wire unused_out_ready = out_s_ready;
 
+  // A record read from the RAM waits until the output stage takes it, so the
+  // read in flight is counted as well.
+  assign level = {1'b0, ram_count_reg} + {{(ADDR_W + 2 - OUT_LEVEL_W) {1'b0}}, out_level} +
+                 {{(ADDR_W + 1) {1'b0}}, read_pending_reg};
+
   assign m_axis_tlast = 1'b1;
-  assign stream_loss  = drop;
-  assign next_seq     = seq_reg;
-  assign level        = {1'b0, ram_count_reg} + {{(ADDR_W + 2 - OUT_LEVEL_W) {1'b0}}, out_level};
+  assign stream_loss = drop;
+  assign next_seq = seq_reg;
 
 endmodule

@@ -329,16 +329,19 @@ async def stream_run(dut, rng, records, ready_probability, gaps=(0, 0, 1, 2, 4))
     done = [False]
 
     async def sink():
+        # Sample the handshake after the falling edge, where it is settled for
+        # the rising edge that takes it.
         while True:
             await FallingEdge(dut.clk)
-            dut.m_axis_tready.value = 1 if (done[0] or rng.random() < ready_probability) else 0
-            await RisingEdge(dut.clk)
-            cycle[0] += 1
+            probability = ready_probability(cycle[0]) if callable(ready_probability) else ready_probability
+            dut.m_axis_tready.value = 1 if (done[0] or rng.random() < probability) else 0
             await ReadOnly()
             if int(dut.m_axis_tvalid.value) and int(dut.m_axis_tready.value):
                 received.append(int(dut.m_axis_tdata.value))
-                received_at.append(cycle[0])
+                received_at.append(cycle[0] + 1)
                 assert int(dut.m_axis_tlast.value) == 1
+            await RisingEdge(dut.clk)
+            cycle[0] += 1
 
     sink_task = cocotb.start_soon(sink())
     offered_at = []
@@ -506,3 +509,118 @@ async def test_stream_holds_fifo_and_output_stage(dut):
         assert word & ((1 << 94) - 1) == times[seq], f"time of record {seq}"
         assert (word >> 94) & ((1 << 18) - 1) == 0, f"channel, flags or zero bits of record {seq}"
     assert await host.read(0x024) == (0, OKAY)
+
+
+REG_STREAM_LEVEL = 0x024
+SEQ_SHIFT = 112
+
+
+class StreamLevelLog:
+    """Samples the stream's level and handshakes in every cycle.
+
+    Each entry is taken after the falling edge, so it holds the level left by
+    the last rising edge and the offer and transfer that the next one takes.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.entries = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            level = int(dut.stream_level.value)
+            offered = bool(int(dut.s_rec_valid.value))
+            taken = None
+            if int(dut.m_axis_tvalid.value) and int(dut.m_axis_tready.value):
+                taken = int(dut.m_axis_tdata.value) >> SEQ_SHIFT
+            self.entries.append((level, offered, taken))
+
+    def check(self):
+        # A record was accepted exactly when it left the stream, so the log
+        # must end with the stream drained.
+        self.task.kill()
+        taken = [seq for _, _, seq in self.entries if seq is not None]
+        accepted = set(taken)
+        assert len(accepted) == len(taken), "a record left the stream twice"
+        waiting = 0
+        next_seq = 0
+        for cycle, (level, offered, seq) in enumerate(self.entries):
+            assert level == waiting, f"stream level {level} in cycle {cycle} with {waiting} records waiting"
+            if offered:
+                waiting += next_seq in accepted
+                next_seq = (next_seq + 1) & 0xFFFF
+            if seq is not None:
+                waiting -= 1
+        assert waiting == 0, f"{waiting} records still waiting at the end of the log"
+
+
+@cocotb.test()
+async def test_stream_level_with_read_in_flight(dut):
+    host, _ = await start(dut, seed=13, cycles=4000)
+    rng = random.Random(130)
+    log = StreamLevelLog(dut)
+    records = 30
+
+    # Fill with the sink stalled from reset
+    for index in range(records):
+        await FallingEdge(dut.clk)
+        dut.s_rec_valid.value = 1
+        dut.s_rec_time.value = (index << 16) | rng.getrandbits(16)
+        dut.s_rec_channel.value = 0
+        dut.s_rec_flags.value = 0
+        await FallingEdge(dut.clk)
+        dut.s_rec_valid.value = 0
+        for _ in range(RECORD_SPACING - 2):
+            await FallingEdge(dut.clk)
+    assert await host.read(REG_STREAM_LEVEL) == (records, OKAY)
+
+    # One transfer at each offset from a level read, so that the read meets
+    # the record on its way into the output stage
+    waiting = records
+    for offset in range(8):
+        read = cocotb.start_soon(host.read(REG_STREAM_LEVEL, delays=0))
+        for _ in range(offset + 1):
+            await FallingEdge(dut.clk)
+        dut.m_axis_tready.value = 1
+        await FallingEdge(dut.clk)
+        dut.m_axis_tready.value = 0
+        level, resp = await read
+        assert resp == OKAY
+        assert level in (waiting, waiting - 1), \
+            f"STREAM_LEVEL read {level} around the transfer of one of {waiting} records"
+        waiting -= 1
+        await ClockCycles(dut.clk, RECORD_SPACING)
+        assert await host.read(REG_STREAM_LEVEL) == (waiting, OKAY)
+
+    # Drain
+    await FallingEdge(dut.clk)
+    dut.m_axis_tready.value = 1
+    await ClockCycles(dut.clk, 2 * records)
+    log.check()
+
+
+def ready_phases(cycle):
+    # stalled, toggling and draining in turn
+    phase = cycle % 2000
+    if phase < 600:
+        return 0.15
+    if phase < 1400:
+        return 0.5
+    return 0.9
+
+
+@cocotb.test()
+async def test_stream_level_random(dut):
+    host, _ = await start(dut, seed=14, cycles=20000)
+    rng = random.Random(140)
+    log = StreamLevelLog(dut)
+    records = [(rng.getrandbits(94), rng.randrange(6), 0) for _ in range(1500)]
+    offered, offered_at, received, received_at = await stream_run(dut, rng, records, ready_phases)
+    dropped = check_stream(offered, offered_at, received, received_at, STREAM_FIFO_RECORDS)
+    assert dropped, "the test did not reach overflow"
+    log.check()
+    assert await host.read(REG_STREAM_LEVEL) == (0, OKAY)
