@@ -1,6 +1,10 @@
+from bisect import bisect_left, bisect_right
+from collections import namedtuple
+
 import cocotb
 import numpy as np
 
+from axil import RESP_OKAY
 from records import FLAG_LOSS, check_stream
 from stamp_bench import StampBench
 from timebase import P_PS
@@ -11,8 +15,10 @@ STREAM_LEVEL = CSR + 0x024
 STREAM_DROPS = CSR + 0x028
 STREAM_SEQ = CSR + 0x02C
 STREAM_DEPTH = 68                    # FIFO of 64 and an output stage of 4
+OUTPUT_STAGE = 4
 IRQ_STREAM_LOSS = 1 << 5
 IRQ_CAPTURE_DROP = 1 << 6
+ENTRY_SPAN = 120                     # merge to stream FIFO, with margin
 
 
 def spread_latencies(bench, periods):
@@ -232,5 +238,202 @@ async def test_full_stream_holds_68_records(dut):
                                     await bench.read(STREAM_DROPS),
                                     next_seq=await bench.read(STREAM_SEQ))
     dut._log.info(f"full stream {held}, drained {drained}, {summary}")
+    failures += checked + stamp.stream.errors
+    assert not failures, "\n".join(failures[:20])
+
+
+# STREAM LEVEL
+Reading = namedtuple("Reading", "issued answered value")
+
+
+async def poll_level(bench, first, last):
+    # STREAM_LEVEL read back-to-back without delays from cycle first, until
+    # a read is issued after cycle last.
+    readings = []
+    issued = first
+    while issued <= last:
+        value, response = await bench.host.read(STREAM_LEVEL, first_cycle=issued)
+        assert response == RESP_OKAY, f"STREAM_LEVEL read answered {response}"
+        readings.append(Reading(issued, bench.host.handshakes["r"], value))
+        issued = bench.cycles.now()
+    return readings
+
+
+def stream_leaves(stamp, accepted):
+    # Merge leave cycles of the records that the model sends to the stream.
+    return [leave for leave, channel, strobe in accepted
+            if strobe.kind == "live" and channel < stamp.bench.n_in]
+
+
+class WaitingCount:
+    """Records waiting in the stream in each cycle, as a range. The top does
+    not fix the cycle in which a record enters the stream, so a record counts
+    as possibly in from the cycle after it leaves the merge, and as surely in
+    ENTRY_SPAN cycles later or once it has been transferred. The limits of the
+    timestamp path (28 cycles from stamp to corrected record, 40 of reorder
+    hold and 4 of routing) add up to about 75 cycles. A transfer in cycle t
+    takes its record out from cycle t+1."""
+
+    def __init__(self, leaves, transfers):
+        self.leaves = sorted(leaves)
+        self.transfers = sorted(transfers)
+
+    def bounds(self, cycle):
+        gone = bisect_left(self.transfers, cycle)
+        possible = bisect_left(self.leaves, cycle)
+        certain = max(bisect_right(self.leaves, cycle - ENTRY_SPAN), gone)
+        return certain - gone, possible - gone
+
+    def over(self, first, last):
+        lows, highs = zip(*(self.bounds(cycle) for cycle in range(first, last + 1)))
+        return min(lows), max(highs)
+
+
+def check_readings(readings, count):
+    # The register interface does not fix the cycle in which a read samples
+    # its register, so each reading must lie in the count's range over the
+    # read, from the cycle it was issued to the cycle its data was taken.
+    failures = []
+    for reading in readings:
+        low, high = count.over(reading.issued, reading.answered)
+        if not low <= reading.value <= high:
+            waiting = f"{low}" if low == high else f"{low} to {high}"
+            failures.append(f"STREAM_LEVEL {reading.value} read in cycles {reading.issued} to "
+                            f"{reading.answered}, records waiting {waiting}")
+    return failures
+
+
+@cocotb.test()
+async def test_level_while_a_record_moves_out(dut):
+    # tready stays low from reset while 30 records of channel 0 come in. It
+    # then rises for single cycles, 23 cycles apart so that every phase of
+    # the back-to-back reads is met, and each time the output stage takes
+    # the next record from the FIFO. The level must step down by one at
+    # each transfer and never read below the records waiting.
+    bench = TopBench(dut, seed=18, watchdog=20_000)
+    pulses = set()
+    stamp = StampBench(bench, seed=18, ready=lambda cycle: float(cycle in pulses), enable=1)
+    await stamp.start()
+    offered = 30
+    first = bench.cycles.now() + 50
+    for number in range(offered):
+        cycle = first + 8 * number
+        stamp.driver.pin_event(0, stamp.clock.edge_time(cycle) + bench.rng.random() * P_PS)
+    start = first + 8 * offered + 300
+    await bench.cycles.fall(start)
+    pulses.update(start + 40 + 23 * number for number in range(20))
+    readings = await poll_level(bench, start, max(pulses) + 60)
+    leaves = stream_leaves(stamp, stamp.expect_driven())
+
+    failures = []
+    if len(leaves) != offered or max(leaves) + ENTRY_SPAN > start:
+        failures.append(f"{len(leaves)} records for the stream, {offered} sent before cycle "
+                        f"{start - ENTRY_SPAN}")
+    if stamp.stream.cycles_of != sorted(pulses):
+        failures.append(f"transfers in cycles {stamp.stream.cycles_of}, "
+                        f"tready high in {sorted(pulses)}")
+    count = WaitingCount(leaves, stamp.stream.cycles_of)
+    failures += check_readings(readings, count)
+
+    # READ PHASES
+    # The reads that span the cycle two after each transfer must start at
+    # every offset from it, so that one of them samples that cycle wherever
+    # a read takes its data.
+    shortest = min(reading.answered - reading.issued + 1 for reading in readings)
+    offsets = set()
+    for pulse in pulses:
+        for reading in readings:
+            if reading.issued <= pulse + 2 <= reading.answered:
+                offsets.add(pulse + 2 - reading.issued)
+    if not set(range(shortest)) <= offsets:
+        failures.append(f"offsets {sorted(offsets)} from the read issue miss some of "
+                        f"the {shortest} cycles of a read")
+    levels = sorted({reading.value for reading in readings}, reverse=True)
+    dut._log.info(f"{len(readings)} readings of {shortest} cycles or more, levels {levels}")
+
+    # DRAIN
+    stamp.stream.ready = 1.0
+    await bench.cycles.wait(200)
+    level = await bench.read(STREAM_LEVEL)
+    if level:
+        failures.append(f"STREAM_LEVEL {level} after the drain")
+    checked, summary = check_stream(stamp.model, stamp.stream.records,
+                                    await stamp.stream_drops())
+    dut._log.info(summary)
+    failures += checked + stamp.stream.errors
+    assert not failures, "\n".join(failures[:20])
+
+
+@cocotb.test()
+async def test_level_random_traffic(dut):
+    # A burst of up to 40 records on several channels in every round of 800
+    # cycles. tready toggles at a low random rate for the first 350 cycles,
+    # while the burst's records come in, and faster for the rest of the
+    # round. STREAM_LEVEL is read back-to-back throughout, and the stream is
+    # drained at the end.
+    bench = TopBench(dut, seed=19, watchdog=40_000)
+    rng = bench.rng
+    rounds = 10
+    round_cycles = 800
+    fill_cycles = 350
+    rates = [(rng.choice([0.01, 0.03]), rng.choice([0.1, 0.15, 0.25]))
+             for _ in range(rounds)]
+    origin = None
+
+    def ready(cycle):
+        if origin is None or cycle < origin:
+            return 0.0
+        number, phase = divmod(cycle - origin, round_cycles)
+        if number >= rounds:
+            return 1.0
+        return rates[number][phase >= fill_cycles]
+
+    stamp = StampBench(bench, seed=19, ready=ready)
+    await stamp.start()
+    origin = bench.cycles.now() + 50
+    for number in range(rounds):
+        base = origin + number * round_cycles
+        budget = 40
+        for channel in rng.sample(range(bench.n_in), rng.randint(2, min(bench.n_in, 5))):
+            spacing = rng.choice([8, 12, 16])
+            cycle = base + rng.randrange(spacing)
+            events = min(budget, rng.randint(6, 12))
+            budget -= events
+            for _ in range(events):
+                stamp.driver.pin_event(channel, stamp.clock.edge_time(cycle)
+                                       + rng.random() * P_PS)
+                cycle += spacing
+    end = origin + rounds * round_cycles + 400
+    readings = await poll_level(bench, origin - 20, end)
+    leaves = stream_leaves(stamp, stamp.expect_driven())
+
+    failures = []
+    drops = await stamp.stream_drops()
+    if drops:
+        failures.append(f"{drops} records dropped at the stream, the count does not hold")
+    count = WaitingCount(leaves, stamp.stream.cycles_of)
+    failures += check_readings(readings, count)
+
+    # REACH
+    # Readings that would show a level one low, taken within four cycles of
+    # a transfer while records surely waited in the FIFO behind the output
+    # stage.
+    moving = 0
+    for reading in readings:
+        low, high = count.over(reading.issued, reading.answered)
+        first = bisect_left(count.transfers, reading.issued - 4)
+        if (low > OUTPUT_STAGE and high - low <= 1
+                and first < bisect_right(count.transfers, reading.answered)):
+            moving += 1
+    if moving < 50:
+        failures.append(f"{moving} readings while records moved out of the FIFO, 50 wanted")
+    if readings[-1].value or count.over(readings[-1].issued, readings[-1].answered) != (0, 0):
+        failures.append(f"STREAM_LEVEL {readings[-1].value} at the end, "
+                        f"{len(leaves) - len(count.transfers)} records left")
+    highest = max(count.bounds(cycle)[1] for cycle in range(origin, end))
+    dut._log.info(f"{len(readings)} readings, {moving} while records moved, "
+                  f"{len(leaves)} records, at most {highest} waiting, rates {rates}")
+    checked, summary = check_stream(stamp.model, stamp.stream.records, drops)
+    dut._log.info(summary)
     failures += checked + stamp.stream.errors
     assert not failures, "\n".join(failures[:20])
