@@ -246,6 +246,7 @@ avar_final_pairs:
 ; value * F * 2^(base - 318), truncated, in r52, r54 and r56. Zero, and
 ; anything below the smallest normal, gives 0, anything above the largest
 ; finite value gives that value. The three run interleaved.
+.results avar_cvt3, r52, r54, r56
 avar_cvt3:
         clz     r58, r52
         clz     r59, r54

@@ -75,6 +75,7 @@
 ; EPOCH ENTRY
 ; AT1 update of the ensemble phase, weights, step test and frequencies.
 ; Leaves r40 = x_EG, r41 = its validity and r42 = f_A.
+.results ens_epoch, r40, r41, r42
 ens_epoch:
         ld      fa, EN_A+EN_FREQ
         ld      fb, EN_B+EN_FREQ
@@ -527,6 +528,7 @@ ens_feed:
 ; ROUNDED MULTIPLY HIGH
 ; In r1 = x (signed), r2 = y (unsigned, bits 31:0), r3 = k (33 to 96).
 ; Out r1 = round(x * y / 2^k), halves up.
+.results ens_round, r1
 ens_round:
         mul     r4, r1.lu, r2.lu, 32
         mul     r5, r1.hs, r2.lu
@@ -544,6 +546,7 @@ ens_round:
 ; WEIGHTS
 ; From acta, actb, va, vb and cap into wa and wb, summing to 2^30 while any
 ; member is active.
+.results ens_weights, wa, wb
 ens_weights:
         li      wa, 0
         li      wb, 0
@@ -642,6 +645,7 @@ ens_weights_done:
 
 ; WEIGHTED MEAN
 ; r1 = sum of floor(w g / 2^30) over A and B, with g 64-bit signed.
+.results ens_mean, r1
 ens_mean:
         mul     r1, wa.lu, ga.hs
         mul     r2, wa.lu, ga.lu
@@ -667,6 +671,7 @@ ens_mean:
 ; STEP TEST
 ; r1 = prediction error in 2^-32 ns, r2 = V in 2^-48 ns^2. Returns r1 = 1
 ; when e^2 > k^2 V, with e taken in 2^-24 ns and clamped to 2^32 - 1.
+.results ens_test, r1
 ens_test:
         subs    r3, r0, r1
         li      r5, -1

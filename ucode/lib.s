@@ -2,6 +2,7 @@
 ; In r1 = x, unsigned and nonzero. Out r1 = y and r2 = s with
 ; 1/x = y * 2^-s, 2^31 <= y <= 2^32 - 1. Two Newton-Raphson steps on the
 ; top 32 bits x_h of the normalized x, each y += y * (2^63 - x_h y) / 2^63.
+        .results recip, r1, r2
 recip:
         clz     r2, r1
         li      r6, 1
@@ -34,6 +35,7 @@ recip:
 ; MULTIPLY HIGH
 ; In r1 = x (signed), r2 = y (unsigned, bits 31:0), r3 = k (32 to 95).
 ; Out r1 = floor(x * y / 2^k), exact.
+        .results mulhi, r1
 mulhi:
         mul     r4, r1.lu, r2.lu, 32
         mul     r5, r1.hs, r2.lu

@@ -79,6 +79,7 @@ avar_none:
 ; The phase of an interval is formed in the run that opens it, with the
 ; interval in force from that tick, and added to Q by the next run, so that
 ; a change of the interval at the next tick leaves it alone.
+        .results ens_single, r40, r41, r42
 ens_single:
         ld      r9, LS_SRV_INTERVAL
         ld      r10, LS_SRV_EFC_GAIN

@@ -170,6 +170,7 @@ class Assembler:
         self.aliases = {}
         self.defaults = {}
         self.label_where = {}
+        self.declared = []      # (routine, registers, where) of each .results
 
     # PARSING
     def register(self, text, where):
@@ -217,6 +218,11 @@ class Assembler:
         elif mnemonic == ".default":
             self.expect(args, 2, where)
             self.defaults[args[0]] = args[1]
+        elif mnemonic == ".results":
+            if len(args) < 2:
+                raise AsmError(f"{where}: expected a routine and its result registers")
+            registers = {self.register(a, where) for a in args[1:]}
+            self.declared.append((args[0], registers, where))
         elif mnemonic == "nop":
             count = self.value(args[0], where) if args else 1
             for _ in range(count):
@@ -353,6 +359,12 @@ class Assembler:
             if instr.target is not None and instr.target not in self.labels:
                 raise AsmError(f"{instr.where}: unknown label '{instr.target}'")
         self.words = [instr.encode(self.labels) for instr in self.instrs]
+        self.results = {}
+        for routine, registers, where in self.declared:
+            if routine not in self.labels:
+                raise AsmError(f"{where}: unknown routine '{routine}'")
+            address = self.labels[routine]
+            self.results[address] = self.results.get(address, set()) | registers
 
     # LATENCY CHECK
     # A state maps each resource (register number or C) to the issue slots
@@ -430,8 +442,20 @@ class Assembler:
             else:
                 merge(address + 1, self.advance(after, 1))
         self.check_calls()
+        self.check_clobbers()
 
-    def body(self, start):
+    def successors(self, address):
+        instr = self.instrs[address]
+        if instr.mnemonic in ("ret", "end"):
+            return []
+        if instr.mnemonic == "br":
+            return [self.labels[instr.target]]
+        if instr.mnemonic in COND_BRANCHES:
+            return [self.labels[instr.target], address + 1]
+        return [address + 1]
+
+    def walk(self, start):
+        """Addresses of a routine's own instructions, and the routines it calls."""
         seen = set()
         calls = set()
         stack = [start]
@@ -441,18 +465,13 @@ class Assembler:
                 continue
             seen.add(address)
             instr = self.instrs[address]
-            if instr.mnemonic in ("ret", "end"):
-                continue
             if instr.mnemonic == "call":
                 calls.add(self.labels[instr.target])
-                stack.append(address + 1)
-            elif instr.mnemonic == "br":
-                stack.append(self.labels[instr.target])
-            else:
-                if instr.mnemonic in COND_BRANCHES:
-                    stack.append(self.labels[instr.target])
-                stack.append(address + 1)
-        return calls
+            stack += self.successors(address)
+        return seen, calls
+
+    def body(self, start):
+        return self.walk(start)[1]
 
     def check_calls(self):
         depth_of = {}
@@ -468,6 +487,86 @@ class Assembler:
 
         if depth(0, frozenset()) > STACK_DEPTH:
             raise AsmError(f"calls nest deeper than {STACK_DEPTH}")
+
+    # REGISTERS ACROSS CALLS
+    # A routine clobbers every register that it, or a routine it calls,
+    # writes. A clobbered register that the caller reads after the call,
+    # before writing it again, is refused unless the routine declares it as
+    # a result (.results). Liveness assumes that nothing is read after a ret,
+    # because the caller's own call site is checked against the whole set.
+    def clobbered(self, start, memo):
+        if start not in memo:
+            addresses, calls = self.walk(start)
+            written = set()
+            for address in addresses:
+                written |= {resource for resource, _ in self.instrs[address].writes()}
+            for callee in calls:
+                written |= self.clobbered(callee, memo)
+            memo[start] = written
+        return memo[start]
+
+    def uses_and_defs(self, address, live_in):
+        instr = self.instrs[address]
+        if instr.mnemonic == "call":
+            callee = self.labels[instr.target]
+            return live_in[callee], self.results.get(callee, set())
+        return set(instr.sources()), {resource for resource, _ in instr.writes()}
+
+    def liveness(self):
+        count = len(self.instrs)
+        live_in = [set() for _ in range(count)]
+        changed = True
+        while changed:
+            changed = False
+            for address in reversed(range(count)):
+                live_out = set()
+                for successor in self.successors(address):
+                    if successor < count:
+                        live_out |= live_in[successor]
+                uses, defs = self.uses_and_defs(address, live_in)
+                new = uses | (live_out - defs)
+                if new != live_in[address]:
+                    live_in[address] = new
+                    changed = True
+        return live_in
+
+    def first_read(self, start, resource, live_in):
+        seen = set()
+        stack = [start]
+        while stack:
+            address = stack.pop()
+            if address in seen or address >= len(self.instrs):
+                continue
+            seen.add(address)
+            uses, defs = self.uses_and_defs(address, live_in)
+            if resource in uses:
+                return self.instrs[address].where
+            if resource not in defs:
+                stack += self.successors(address)
+        return None
+
+    def check_clobbers(self):
+        memo = {}
+        for routine, registers, where in self.declared:
+            unwritten = registers - self.clobbered(self.labels[routine], memo)
+            if unwritten:
+                raise AsmError(f"{where}: {routine} never writes its result "
+                               f"{self.name(min(unwritten))}")
+        live_in = self.liveness()
+        for address, instr in enumerate(self.instrs):
+            if instr.mnemonic != "call":
+                continue
+            callee = self.labels[instr.target]
+            live_out = set()
+            for successor in self.successors(address):
+                live_out |= live_in[successor]
+            hit = (live_out & self.clobbered(callee, memo)) - self.results.get(callee, set())
+            if hit:
+                resource = min(hit, key=lambda r: -1 if r == CARRY else r)
+                raise AsmError(
+                    f"{instr.where}: call {instr.target} writes {self.name(resource)}, "
+                    f"which {self.first_read(address + 1, resource, live_in)} reads "
+                    f"after the call")
 
     # OUTPUT
     def verilog(self, sources):

@@ -201,7 +201,6 @@ actuate_free:
         nop     2
         max     r8, r8, r12
         st      integ, ST_F
-        xori    r13, updated, 1
         nop     1
         st      r8, LS_SRV_RATE
         beqz    updated, servo_fit_restart
@@ -213,7 +212,8 @@ servo_fit_restart:
         st      r0, ST_FIT_INDEX
 servo_state:
         li      r8, MODE_HOLDOVER
-        nop     2
+        xori    r13, updated, 1         ; integrator held
+        nop     1
         sub     r8, r36, r8
         shl     r13, r13, 1
         nop     1

@@ -62,6 +62,14 @@ The assembler checks these rules on every path through the program:
   transfer's own cycles have passed. A routine therefore starts and returns
   with every result in place.
 - Calls nest at most 4 deep, and the call graph has no cycle.
+- A register or ``C`` that a routine writes, itself or through the routines
+  it calls, must not be read after a call of that routine until it is
+  written again, unless the routine declares it as a result. A read by a
+  routine called later counts. A routine must write every result it
+  declares.
+
+A routine's results are declared with ``.results name, register, ...``,
+for example ``.results recip, r1, r2``.
 
 Control flow costs:
 

@@ -214,7 +214,7 @@ Limits
 - The estimate is cumulative since the last restart.
 - The section needs about 310 cycles more than its share of the epoch
   budget. With the ensemble and the servo the whole program stays below
-  3,000 cycles: 2,761 cycles in the epoch where all 17 levels are due, B
+  3,000 cycles: 2,760 cycles in the epoch where all 17 levels are due, B
   steps and the tick announces a change of the interval, so that the servo
   takes a new reciprocal (``make unit-avar``, budget run).
 

@@ -327,7 +327,7 @@ count 0x406, and the interval 0x304, which is E_new) and the servo words g
 in r42. It clobbers r1 to r31 and r48 to r63. It keeps E_old and its
 reciprocal in the scratch words and forms the reciprocal again only when
 the interval has changed. With the Allan and servo sections the whole
-program took at most 2,761 cycles, in the epoch where every Allan level is
+program took at most 2,760 cycles, in the epoch where every Allan level is
 due, B steps and a change of the interval is announced (``make unit-avar``,
 budget run).
 

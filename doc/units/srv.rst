@@ -70,6 +70,13 @@ Then, in every mode:
 #. ``loop_rate`` = clamp(round((y - f) 2^48), -2^31, 2^31 - 1), in 2^-48.
    Halves round up.
 
+A run updates the integrator from e_T when it takes the tracking case above
+and its code is not clamped. Every run with ENABLE set reports this in
+LOOP_STATE, which ``skd_srv`` shows in STATUS. Bit 4 (integrator held) is
+clear after a run that updated the integrator from e_T and set after any
+other run (acquisition, holdover, no valid e_T, a slew seen or a clamped
+code). Bit 3 is set after a run in holdover.
+
 The DAC code and the rate are written in the same run. ``skd_tod`` applies
 the rate at the next tick, and ``skd_srv`` sends the code at the next tick,
 so both take effect together and apply over the next epoch. This is why I is
@@ -370,7 +377,7 @@ time error after 500 epochs of      -2.59 ns          -2.59 ns
 holdover at 500 ms, same aging,
 after an announced change from
 1 s in mid-block
-worst program run (single member)   691 cycles        bound 3,000
+worst program run (single member)   690 cycles        bound 3,000
 =================================== ================= ================
 
 The same suite runs the servo across four changes of the interval (1 s,
@@ -379,3 +386,7 @@ slope) and compares the rate and the DAC code of every epoch with the model
 formed with the interval of the next epoch. In each announcing epoch the
 case also checks that the model formed with the interval in force would
 have given a different steering.
+
+It also reads STATUS after every run at the reset interval of 10 us and
+compares bit 4 with the model's decision, in tracking at m = 4 to 12 and in
+every kind of run that holds the integrator.

@@ -108,6 +108,7 @@ def control_flow(writer):
     writer.emit(f"st r21, {writer.address:#x}")
     writer.emit("end")
     for depth in range(1, 5):
+        writer.emit(f".results nest_{depth}, r21")
         writer.label(f"nest_{depth}")
         writer.emit(f"li r21, {depth}")
         writer.emit("nop 2")

@@ -349,3 +349,37 @@ async def test_latency_check(dut):
             raise AssertionError(f"accepted: {text!r}")
     for text in accepted:
         skd_asm.assemble_text(text)
+
+
+@cocotb.test()
+async def test_call_check(dut):
+    """The assembler refuses a call that writes a register its caller still needs."""
+    routines = ("f:\nli r9, 2\nnop 2\nret\n"
+                "g:\ncall f\nret\n"
+                "h:\nst r9, 0x100\nret\n"
+                "k:\naddc r1, r0, r0\nnop 2\nret\n")
+    refused = [
+        "li r9, 1\nnop 2\ncall f\nst r9, 0x100\nend\n",              # read after the call
+        "li r9, 1\nnop 2\ncall g\nst r9, 0x100\nend\n",              # written by a callee's callee
+        "li r9, 1\nnop 2\ncall f\nnop 1\ncall h\nend\n",            # read by the next routine
+        "li r9, 1\nnop 2\nbeqz r0, x\ncall f\nx:\nst r9, 0x100\nend\n",  # on one path
+        "addc r2, r0, r0\nnop 2\ncall k\nadc r3, r0, r0\nnop 2\nend\n",    # carry
+        ".results f, r8\nend\n",                                          # never written
+        ".results q, r9\nend\n",                                          # unknown routine
+        ".results f, r9\ncall g\nst r9, 0x100\nend\n",                  # not a result of g
+    ]
+    accepted = [
+        "li r9, 1\nnop 2\ncall f\nli r9, 3\nnop 2\nst r9, 0x100\nend\n",
+        "li r10, 1\nnop 2\ncall f\nst r10, 0x100\nend\n",
+        ".results f, r9\ncall f\nst r9, 0x100\nend\n",
+        ".results g, r9\ncall g\nst r9, 0x100\nend\n",
+    ]
+    for text in refused:
+        try:
+            skd_asm.assemble_text(text + routines)
+        except skd_asm.AsmError as error:
+            dut._log.info("refused as expected: %s", error)
+        else:
+            raise AssertionError(f"accepted: {text!r}")
+    for text in accepted:
+        skd_asm.assemble_text(text + routines)

@@ -29,6 +29,7 @@ class ServoModel:
         self.slope = 0.0  # fraction per us
         self.acq_wait = 0
         self.limited = False
+        self.updated = False  # the last epoch updated the integrator from e_T
 
     def set_interval(self, interval_us):
         """The interval in force from this epoch's tick. A change restarts the fit."""
@@ -66,6 +67,7 @@ class ServoModel:
             integrator = self.integrator
             updated = False
         self.integrator = integrator
+        self.updated = updated
         frequency_a = self.g * (clamped - self.dac_base)
         steering = -proportional - integrator
         rate = round((steering - frequency_a) * 2.0**48)

@@ -32,6 +32,8 @@ REG_STEP_COUNT = 0x44
 REG_SLEW_COUNT = 0x48
 REG_ALU_WORST = 0x14
 
+STATUS_HELD = 1 << 4
+
 PM_ALL_VALID = 0xF
 NEXT_INTERVAL_WORD = 0xFFF  # stand-in for the grid's announced interval
 
@@ -521,6 +523,140 @@ async def test_registers(dut):
     loop = Loop(bench, ServoModel(tc_log2=4, fit_log2=5), plant, tod_offset=10.0)
     await loop.run(20)
     assert abs(loop.errors_rtl[-1] - loop.errors_ref[-1]) < 0.01
+
+
+class HeldCase:
+    """Closes the loop through the design and runs the model on the inputs
+    the design saw, so that both decide on the same e_T."""
+
+    def __init__(self, bench, model, plant, tod_offset=0.0):
+        self.bench = bench
+        self.model = model
+        self.plant = PlantState(plant, tod_offset)
+        self.pending = (0, None, None, None)
+        self.slewing_last = False
+        self.runs = []
+
+    async def epoch(self, kind, mode=TRACK, e_t_valid=True, slewing=False, gnss=0.0,
+                    white_fm=0.0):
+        bench = self.bench
+        self.plant.apply(*self.pending, self.model.bound)
+        _, e_t = self.plant.measure(gnss)
+        valid = mode != HOLDOVER
+        pm_valid = PM_ALL_VALID if valid else 0
+        if not e_t_valid:
+            pm_valid &= ~(1 << 3)
+        words = {
+            stat_bench.LS_PM_VALID: pm_valid,
+            stat_bench.LS_PM_X_AG: e_t,
+            stat_bench.LS_PM_X_AB: 0,
+            stat_bench.LS_PM_X_BG: 0,
+            stat_bench.LS_PM_E_T: e_t,
+            stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
+            stat_bench.LS_GREF_RESIDUAL: e_t,
+            stat_bench.LS_GREF_OFFSET: e_t,
+        }
+        steps, slews = len(bench.steps), len(bench.slews)
+        rate, _ = await bench.epoch(words, slewing=slewing)
+        status = await bench.read(WINDOW_SRV, REG_STATUS)
+        step = bench.steps[-1] if len(bench.steps) > steps else None
+        slew = bench.slews[-1][:2] if len(bench.slews) > slews else None
+        dac = int(bench.dut.u_srv.request_reg.value)
+        self.pending = (rate, dac, step, slew)
+
+        # a slew seen since the previous tick counts
+        self.model.epoch(mode, e_t if valid and e_t_valid else None, e_t if valid else None,
+                         slewing or self.slewing_last)
+        self.slewing_last = slewing
+        self.runs.append((kind, self.model.updated, self.model.limited,
+                          bool(status & STATUS_HELD)))
+        self.plant.advance(white_fm)
+
+
+async def held_configuration(bench, dut, loop_word, seed, tracking):
+    """Acquisition, tracking and every kind of run that holds the integrator,
+    at the reset interval of 10 us."""
+    tc_log2, fit_log2 = loop_word & 0xF, loop_word >> 8 & 0xF
+    gain = 2_000_000_000
+    await bench.restart()
+    dut.interval_us.value = 10
+    await bench.write(WINDOW_SRV, REG_LOOP, loop_word)
+    await bench.write(WINDOW_SRV, REG_EFC_GAIN, gain)
+    await bench.write(WINDOW_SRV, REG_CTRL, 1)
+    model = ServoModel(tc_log2=tc_log2, fit_log2=fit_log2, gain=gain, interval_us=10)
+    plant = Plant(seed, interval_s=1e-5, offset=1e-9, white_fm=1e-11, gnss_noise=0.05,
+                  gain_true=1.05 * gain * 2.0**-64)
+    white_fm, gnss = plant.noise(tracking + 40)
+    case = HeldCase(bench, model, plant, tod_offset=-300.0)
+    index = 0
+
+    async def run(kind, **options):
+        nonlocal index
+        await case.epoch(kind, gnss=gnss[index], white_fm=white_fm[index], **options)
+        index += 1
+
+    for _ in range(4):
+        await run("acquisition", mode=ACQUIRE)
+    for _ in range(tracking):
+        await run("tracking")
+    await run("no valid e_T", e_t_valid=False)
+    await run("tracking")
+    await run("slew", slewing=True)
+    await run("slew at the last tick")
+    await run("tracking")
+
+    # a range that the proposed code lies below
+    code = min(model.dac_prev + 1000, 0xFFFFF)
+    for name, value in (("dac_min", code), ("dac_max", code)):
+        await bench.write(WINDOW_SRV, globals()["REG_" + name.upper()], value)
+        setattr(model, name, value)
+    await run("clamped code")
+    for name, value in (("dac_min", 0), ("dac_max", 0xFFFFF)):
+        await bench.write(WINDOW_SRV, globals()["REG_" + name.upper()], value)
+        setattr(model, name, value)
+    await run("tracking")
+
+    for _ in range(2):
+        await run("holdover", mode=HOLDOVER)
+    for _ in range(2):
+        await run("tracking")
+    return case.runs
+
+
+@cocotb.test()
+async def test_held_flag(dut):
+    """STATUS bit 4 after every run, against the model's decision to update
+    the integrator from e_T."""
+    bench = await make_bench(dut, cycles=4_000_000)
+    rng = np.random.default_rng(23)
+    fit_log2 = 6
+    loop_words = [int(tc_log2) | (fit_log2 << 8) for tc_log2 in rng.integers(4, 13, size=3)]
+    configurations = [(loop_words[0], 70)] + [(word, 20) for word in loop_words[1:]]
+    configurations.append((0x406, 40))
+
+    runs = []
+    for number, (loop_word, tracking) in enumerate(configurations):
+        for position, (kind, updated, limited, held) in enumerate(await held_configuration(
+                bench, dut, loop_word, 30 + number, tracking)):
+            runs.append((loop_word, kind, updated, limited, held, position))
+    wrong = [run for run in runs if run[4] == run[2]]
+    dut._log.info("held flag: %d runs at LOOP %s, %d of them update the integrator, "
+                  "%d differ from the model", len(runs),
+                  ", ".join(f"{word:#x}" for word, _ in configurations),
+                  sum(run[2] for run in runs), len(wrong))
+    for loop_word, kind, updated, _, held, position in wrong[:6]:
+        dut._log.info("LOOP %#x, run %d (%s): bit 4 reads %d, model updated %s",
+                      loop_word, position, kind, held, updated)
+
+    # every kind of run must be reached with the model's decision it stands for
+    for kind in ("acquisition", "no valid e_T", "slew", "slew at the last tick",
+                 "clamped code", "holdover"):
+        assert all(not run[2] for run in runs if run[1] == kind), f"{kind} run updates"
+    assert all(run[3] for run in runs if run[1] == "clamped code"), "code not clamped"
+    assert all(run[2] for run in runs if run[1] == "tracking"), "a tracking run holds"
+    assert not wrong, (
+        f"held flag differs from the model in {len(wrong)} of {len(runs)} runs, first "
+        f"LOOP {wrong[0][0]:#x} run {wrong[0][5]} ({wrong[0][1]}) reads {int(wrong[0][4])}")
 
 
 async def report_cycles(bench, dut):
