@@ -326,8 +326,8 @@ time or in the records, and what it does about it.
   was found by reading the program and seen in one run of the unit
   testbench (a request, two tracking epochs, then two acquisition epochs
   with no request). The unit model of ``make unit-srv`` counts as the
-  program does, and no test checks it. Nothing need be done,
-  because the next request still corrects the whole residual.
+  program does, and no test checks it. The next request still corrects
+  the whole residual.
 - The aging fit takes F in steps of 2^-56, so the rounding alone can move
   its slope by up to 3 x 2^-56 / (N I) per second (I in seconds). At a 10
   us interval and N = 64 this is 6.5e-14 per second. The host relies on
