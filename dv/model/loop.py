@@ -132,7 +132,7 @@ class LoopModel:
             slew = (count * self.servo.config.slew_bound + remainder) / (12 << 32) / FINE
             slew = -slew if negative else slew
         record = {"epoch": self.epoch_index, "x_t": self.x_t, "mode": mode, "error": error,
-                  "valid": valid, "dac": result.dac, "rate": result.rate,
+                  "valid": valid, "slewing": slewing, "dac": result.dac, "rate": result.rate,
                   "step": result.step, "slew": result.slew, "residual": residual,
                   "weights": list(self.ensemble.w), "drops": list(self.ensemble.drops),
                   "frequencies": list(self.ensemble.freq),
