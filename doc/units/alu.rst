@@ -33,17 +33,21 @@ bit counts have their result at the end of E2. Multiplies and loads have it at
 the end of E4 and use a second write port. Each port holds its result in a
 write-back register for one cycle before the register file takes it, and a read
 in that cycle is served from the write-back register. The latencies below
-include this.
+include this. A conditional branch tests its register for zero in D and
+resolves in E1.
 
 ============================== ======== =========================================
 class                          latency  stages
 ============================== ======== =========================================
 A (add, logic, shift, compare) 3        D addend and its inversion, E1 low 32
-                                        bits, E2 high 32 bits and carry
+                                        bits with the carry in, high 32 bits
+                                        without and with a carry in, logic and
+                                        shifts, E2 carry select, overflow,
+                                        compares, bit counts and result
 M (``mul``, ``mulsl``)         5        D operand halves, E1 four Booth products
                                         as carry-save pairs, E2 compression to
-                                        two rows, E3 low and high adds, E4 carry
-                                        select, post-shift and saturation
+                                        two rows, E3 64-bit add, E4 post-shift
+                                        and saturation
 L (``ld``)                     5        E1 address, E2 ``m_ls_rd``, E4 data
 carry flag ``C``               3        as class A
 ============================== ======== =========================================
@@ -92,8 +96,10 @@ E1    each product as nine radix-4 Booth rows, compressed by 3:2 compressors
 E2    the four pairs at their places in the word, the bias row and the +1 of
       the top product's top digit, compressed in four levels to two rows
 E3    the low 32 bits added, and the high 32 bits added without and with a
-      carry in, each as a carry-select adder of 8-bit blocks
-E4    the low carry picks the high sum, then the post-shift and saturation
+      carry in, each as a carry-select adder of 8-bit blocks, and the low
+      carry picks the high sum
+E4    the post-shift, and the saturation test on the top k+1 bits of the
+      product
 ===== =====================================================================
 
 Notes on the trees:

@@ -24,5 +24,7 @@ bind skd_alu skd_alu_checker #(
     .write_a_en   (exec_write_en),
     .write_a_addr (exec_write_addr),
     .write_l_en   (late_write_en),
-    .write_l_addr (late_write_addr)
+    .write_l_addr (late_write_addr),
+    .e1_a         (e1_a_reg),
+    .e1_a_zero    (e1_a_zero_reg)
 );

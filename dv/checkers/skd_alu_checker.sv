@@ -2,25 +2,27 @@
 module skd_alu_checker #(
     parameter RUN_BOUND = 3000
 ) (
-    input logic       clk,
-    input logic       rst,
-    input logic       program_start,
-    input logic       run,
-    input logic       run_done,
-    input logic       after_reset,
-    input logic       m_ls_rd,
-    input logic       m_ls_wr,
-    input logic       saturation,
-    input logic       overrun,
-    input logic       s_reg_req,
-    input logic       s_reg_ack,
-    input logic       issue_call,
-    input logic       issue_ret,
-    input logic [2:0] stack_ptr,
-    input logic       write_a_en,
-    input logic [5:0] write_a_addr,
-    input logic       write_l_en,
-    input logic [5:0] write_l_addr
+    input logic        clk,
+    input logic        rst,
+    input logic        program_start,
+    input logic        run,
+    input logic        run_done,
+    input logic        after_reset,
+    input logic        m_ls_rd,
+    input logic        m_ls_wr,
+    input logic        saturation,
+    input logic        overrun,
+    input logic        s_reg_req,
+    input logic        s_reg_ack,
+    input logic        issue_call,
+    input logic        issue_ret,
+    input logic [ 2:0] stack_ptr,
+    input logic        write_a_en,
+    input logic [ 5:0] write_a_addr,
+    input logic        write_l_en,
+    input logic [ 5:0] write_l_addr,
+    input logic [63:0] e1_a,
+    input logic        e1_a_zero
 );
 
   localparam STACK_DEPTH = 4;
@@ -139,6 +141,13 @@ module skd_alu_checker #(
   endproperty
   assert property (return_stack_bounds)
   else $error("skd_alu: return stack overflow or underflow");
+
+  // The zero test of a branch operand is registered beside the operand.
+  property zero_test_matches_operand;
+    @(posedge clk) disable iff (rst) reset_seen |-> e1_a_zero == (e1_a == 64'd0);
+  endproperty
+  assert property (zero_test_matches_operand)
+  else $error("skd_alu: branch zero test disagrees with its operand");
 
   property one_write_per_register;
     @(posedge clk) disable iff (rst) !(write_a_en && write_l_en && write_a_addr == write_l_addr);

@@ -77,6 +77,7 @@ module skd_alu (
   reg [6:0] e1_op_reg;
   reg [REG_ADDR_W-1:0] e1_rd_reg;
   reg [DATA_W-1:0] e1_a_reg;
+  reg e1_a_zero_reg;
   reg [DATA_W-1:0] e1_b_reg;
   reg [31:0] e1_imm_reg;
   reg [DATA_W-1:0] e1_addend_reg;
@@ -140,9 +141,8 @@ module skd_alu (
   wire op_carry_in = (op == `SKD_OP_ADC) || (op == `SKD_OP_SBC);
 
   // A conditional branch resolves in E1 and annuls the instruction in D.
-  wire [DATA_W-1:0] e1_a = e1_a_reg;
-  wire e1_zero = (e1_a == {DATA_W{1'b0}});
-  wire e1_negative = e1_a[DATA_W-1];
+  wire e1_zero = e1_a_zero_reg;
+  wire e1_negative = e1_a_reg[DATA_W-1];
   reg e1_condition;
 
   always @(*) begin
@@ -302,14 +302,16 @@ module skd_alu (
     end
   end
 
-  // The addend of the adder and the multiplier halves are chosen here, so
-  // that E1 starts its add and its products straight from registers.
+  // The addend of the adder, the multiplier halves and the zero test of a
+  // branch are formed here, so that E1 starts its add, its products and the
+  // branch decision straight from registers.
   wire [DATA_W-1:0] addend = op_immediate ? {{32{imm[31]}}, imm} : read_b_data;
 
   always @(posedge clk) begin
     e1_op_reg       <= op;
     e1_rd_reg       <= rd;
     e1_a_reg        <= read_a_data;
+    e1_a_zero_reg   <= (read_a_data == {DATA_W{1'b0}});
     e1_b_reg        <= read_b_data;
     e1_imm_reg      <= imm;
     e1_addend_reg   <= op_subtract ? ~addend : addend;
@@ -334,9 +336,9 @@ module skd_alu (
       .operand_b  (e1_b_reg),
       .addend     (e1_addend_reg),
       .subtract   (e1_subtract_reg),
-      .carry_in   (e1_carry_in_reg),
+      .add_carry  (e1_carry_in_reg),
       .imm        (e1_imm_reg),
-      .carry      (carry_reg),
+      .carry_flag (carry_reg),
       .write_en   (exec_write_en),
       .write_addr (exec_write_addr),
       .write_data (exec_write_data),

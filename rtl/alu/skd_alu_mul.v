@@ -223,9 +223,9 @@ module skd_alu_mul (
     e3_shift_reg    <= e2_shift_reg;
   end
 
-  // STAGE E3: LOW AND HIGH ADDS
+  // STAGE E3: FINAL ADD
   // The high half is added both without and with a carry in, and the low
-  // carry picks one in E4.
+  // carry picks one.
   wire [HALF_W:0] low_sum = select_add(e3_sum_reg[HALF_W-1:0], e3_carry_reg[HALF_W-1:0], 1'b0);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HALF_W:0] high_sum = select_add(
@@ -235,42 +235,38 @@ module skd_alu_mul (
       e3_sum_reg[WORD_W-1:HALF_W], e3_carry_reg[WORD_W-1:HALF_W], 1'b1
   );
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_W-1:0] final_sum = {
+    low_sum[HALF_W] ? high_sum_carry[HALF_W-1:0] : high_sum[HALF_W-1:0], low_sum[HALF_W-1:0]
+  };
 
-  reg [HALF_W-1:0] e4_low_reg;
-  reg e4_low_carry_reg;
-  reg [HALF_W-1:0] e4_high_reg;
-  reg [HALF_W-1:0] e4_high_carry_reg;
+  reg [WORD_W-1:0] e4_product_reg;
   reg e4_valid_reg;
   reg e4_saturate_reg;
   reg e4_signed_reg;
   reg [5:0] e4_shift_reg;
 
   always @(posedge clk) begin
-    e4_low_reg        <= low_sum[HALF_W-1:0];
-    e4_low_carry_reg  <= low_sum[HALF_W];
-    e4_high_reg       <= high_sum[HALF_W-1:0];
-    e4_high_carry_reg <= high_sum_carry[HALF_W-1:0];
-    e4_saturate_reg   <= e3_saturate_reg;
-    e4_signed_reg     <= e3_signed_reg;
-    e4_shift_reg      <= e3_shift_reg;
+    e4_product_reg  <= final_sum;
+    e4_saturate_reg <= e3_saturate_reg;
+    e4_signed_reg   <= e3_signed_reg;
+    e4_shift_reg    <= e3_shift_reg;
   end
 
-  wire [WORD_W-1:0] e4_product = {e4_low_carry_reg ? e4_high_carry_reg : e4_high_reg, e4_low_reg};
-
   // STAGE E4: POST-SHIFT
-  // A left shift by k overflows when any of the top k+1 bits differs from the
-  // sign of a signed product, or is set in an unsigned one.
-  wire negative = e4_signed_reg & e4_product[63];
-  wire [WORD_W-1:0] magnitude_bits = e4_product ^ {WORD_W{negative}};
-  wire [WORD_W-1:0] lost_bits = magnitude_bits >> (6'd63 - e4_shift_reg);
+  // A left shift by k overflows unless the top k+1 bits of the product are
+  // all clear, or all set in a signed product.
+  wire negative = e4_signed_reg & e4_product_reg[63];
+  wire [WORD_W-1:0] top_bits = {WORD_W{1'b1}} << ~e4_shift_reg;
+  wire top_clear = ((e4_product_reg & top_bits) == {WORD_W{1'b0}});
+  wire top_set = ((~e4_product_reg & top_bits) == {WORD_W{1'b0}});
+  wire overflow = e4_saturate_reg && !(top_clear || (e4_signed_reg && top_set));
   wire [WORD_W-1:0] right_shifted = e4_signed_reg ? $unsigned(
-      $signed(e4_product) >>> e4_shift_reg
-  ) : (e4_product >> e4_shift_reg);
-  wire [WORD_W-1:0] left_shifted = e4_product << e4_shift_reg;
-  wire overflow = e4_saturate_reg && (lost_bits != {WORD_W{1'b0}});
+      $signed(e4_product_reg) >>> e4_shift_reg
+  ) : (e4_product_reg >> e4_shift_reg);
+  wire [WORD_W-1:0] left_shifted = e4_product_reg << e4_shift_reg;
   wire [WORD_W-1:0] clamp = negative ? {1'b1, {(WORD_W - 1) {1'b0}}} : {1'b0, {(WORD_W - 1) {1'b1}}};
 
-  assign result = !e4_saturate_reg ? right_shifted : (overflow ? clamp : left_shifted);
+  assign result = overflow ? clamp : (e4_saturate_reg ? left_shifted : right_shifted);
   assign clamped = e4_valid_reg & overflow;
   assign result_valid = e4_valid_reg;
 
