@@ -7,6 +7,8 @@ import skd_asm  # noqa: E402
 
 LIB = os.path.join(os.path.dirname(__file__), "..", "..", "..", "ucode", "lib.s")
 
+SECTIONS = ["ops", "flow", "reciprocal", "loop", "adder", "saturate"]
+
 SELECT = 0x000
 OPERANDS = 0x010
 RESULTS = 0x100
@@ -20,17 +22,51 @@ PAIRS = [(1, 2), (3, 4), (5, 6), (7, 8), (2, 1), (4, 3), (6, 5), (8, 7)]
 HALVES = ["lu", "ls", "hu", "hs"]
 MUL_SHIFTS = [0, 5, 31, 63]
 
+ADDER_OPS = ["add", "sub", "adds", "subs", "slt", "sltu", "min", "max"]
+ZERO_LEFT_OPS = ["sub", "subs", "slt", "sltu", "min", "max"]
+ADDI_IMMEDIATES = [1, -1, -0x80000000, 0x7FFFFFFF]
+DESIGNED = [(1, 2), (3, 4), (5, 6), (7, 8)]
+CARRY_PAIRS = PAIRS + [(1, 1), (4, 4), (5, 5), (8, 8)]
+CHAINS = [
+    ("addc", [(1, 2), (3, 4), (5, 6), (7, 8)], 3),
+    ("addc", [(2, 1), (4, 3), (6, 5), (8, 7)], 4),
+    ("addc", [(1, 2), (1, 2), (1, 2), (1, 2)], 3),
+    ("addc", [(1, 2), (3, 0), (5, 0), (7, 0)], 3),
+    ("subc", [(1, 2), (3, 4), (5, 6), (7, 8)], 3),
+    ("subc", [(2, 1), (4, 3), (6, 5), (8, 7)], 4),
+    ("subc", [(1, 2), (1, 2), (1, 2), (1, 2)], 3),
+    ("subc", [(1, 2), (0, 3), (0, 5), (0, 7)], 3),
+]
+# steps of an accumulating chain, x being the result of the step before
+ACCUMULATE = [("add", "a", "b"), ("sub", "x", "b"), ("sub", "x", "b"), ("add", "x", "b"),
+              ("adds", "x", "b"), ("subs", "x", "b"), ("subs", "b", "x"), ("adds", "b", "x"),
+              ("max", "x", "a"), ("min", "x", "b"), ("sub", "a", "x"), ("slt", "x", "b"),
+              ("sub", "x", "a"), ("sltu", "b", "x")]
+
 
 class Writer:
     def __init__(self):
         self.lines = []
         self.address = RESULTS
+        self.section = None
+        self.notes = {}
 
     def emit(self, text):
         self.lines.append("        " + text)
 
     def label(self, name):
         self.lines.append(f"{name}:")
+
+    def start(self, section):
+        self.label(section)
+        self.section = section
+        self.address = RESULTS
+        self.notes[section] = {}
+
+    def store(self, register, note):
+        self.emit(f"st r{register}, {self.address:#x}")
+        self.notes[self.section][self.address] = note
+        self.address += 1
 
     def group(self, ops, latency):
         # Issue up to four independent operations into r10 to r13, then store
@@ -117,14 +153,106 @@ def control_flow(writer):
         writer.emit("ret")
 
 
-def test_program():
-    writer = Writer()
+def adder(writer):
+    # Operands against themselves and against zero, and immediates, each
+    # result stored from the write-back register.
+    ops = [(name, a, a) for a in range(1, 9) for name in ADDER_OPS]
+    ops += [(name, 0, a) for a in range(1, 9) for name in ZERO_LEFT_OPS]
+    ops += [("slt", a, 0) for a in range(1, 9)]
+    texts = [f"{name} r{{rd}}, r{a}, r{b}" for name, a, b in ops]
+    texts += [f"addi r{{rd}}, r{a}, {value}" for a in range(1, 9) for value in ADDI_IMMEDIATES]
+    for start in range(0, len(texts), 3):
+        chunk = texts[start:start + 3]
+        for index, op in enumerate(chunk):
+            writer.emit(op.format(rd=10 + index))
+        if len(chunk) < 3:
+            writer.emit(f"nop {3 - len(chunk)}")
+        for index, op in enumerate(chunk):
+            writer.store(10 + index, op.format(rd=10 + index))
+
+    # Each op with both operands from the register file, with a from the
+    # write-back register and with b from it. The copies go through the
+    # adder too, b - 0 with a full carry run.
+    for a, b in PAIRS:
+        for name in ADDER_OPS:
+            writer.emit(f"add r10, r{a}, r0")
+            writer.emit(f"sub r11, r{b}, r0")
+            writer.emit(f"{name} r12, r{a}, r{b}")
+            writer.emit(f"{name} r13, r10, r{b}")
+            writer.emit(f"{name} r14, r{a}, r11")
+            writer.store(12, f"{name} r{a}, r{b}")
+            writer.store(13, f"{name} r{a} (bypass), r{b}")
+            writer.store(14, f"{name} r{a}, r{b} (bypass)")
+            writer.store(10, f"add r{a}, r0")
+            writer.store(11, f"sub r{b}, r0")
+
+    # C of each carry op read back at the least distance, with ops between
+    # that must leave it alone
+    for a, b in CARRY_PAIRS:
+        steps = [(f"addc r10, r{a}, r{b}", 10), (f"sub r11, r{b}, r{a}", 11),
+                 (f"subs r12, r{a}, r{b}", 12), ("adc r13, r0, r0", 13),
+                 (f"subc r14, r{a}, r{b}", 14), (f"add r15, r{a}, r{b}", 15),
+                 (f"adds r16, r{b}, r{a}", 16), ("sbc r17, r0, r0", 17)]
+        for op, _ in steps:
+            writer.emit(op)
+        for op, register in steps:
+            writer.store(register, op)
+
+    # multiword chains, each step three or four slots after the one before
+    for first, pairs, distance in CHAINS:
+        carry_op = "adc" if first == "addc" else "sbc"
+        noise = ["sub", "subs"] if first == "addc" else ["add", "adds"]
+        notes = []
+        for step, (a, b) in enumerate(pairs + [(0, 0)]):
+            name = first if step == 0 else carry_op
+            writer.emit(f"{name} r{20 + step}, r{a}, r{b}")
+            notes.append((20 + step, f"{name} r{a}, r{b} (chain step {step})"))
+            if step == len(pairs):
+                break
+            writer.emit(f"{noise[step % 2]} r{30 + step}, r{b}, r{a}")
+            notes.append((30 + step, f"{noise[step % 2]} r{b}, r{a} (in chain)"))
+            writer.emit(f"nop {distance - 2}")
+        writer.emit("nop 2")
+        for register, note in notes:
+            writer.store(register, note)
+
+    # An accumulating chain per pair, each step reading the one before from
+    # the write-back register
+    for a, b in DESIGNED:
+        names = {"a": f"r{a}", "b": f"r{b}"}
+        for step, (name, left, right) in enumerate(ACCUMULATE):
+            names["x"] = f"r{20 + step - 1}"
+            op = f"{name} r{20 + step}, {names[left]}, {names[right]}"
+            writer.emit(op)
+            if step:
+                writer.store(20 + step - 1, last)
+            else:
+                writer.emit("nop 1")
+            writer.emit("nop 1")
+            last = f"{op} (step {step} of the chain on r{a}, r{b})"
+        writer.emit("nop 1")
+        writer.store(20 + len(ACCUMULATE) - 1, last)
+    writer.emit("end")
+
+
+def saturate(writer):
+    writer.emit("adds r10, r1, r2")
+    writer.emit("nop 1")
+    writer.emit("subs r11, r1, r2")
+    writer.emit("nop 2")
+    writer.store(10, "adds r1, r2")
+    writer.store(11, "subs r1, r2")
+    writer.emit("end")
+
+
+def test_program(writer=None):
+    writer = writer or Writer()
     writer.label("start")
     writer.emit(f"ld r60, {SELECT:#x}")
     for index in range(1, 9):
         writer.emit(f"ld r{index}, {OPERANDS + index - 1:#x}")
     writer.emit("nop 1")
-    for index, name in enumerate(["ops", "flow", "reciprocal", "loop"]):
+    for name in SECTIONS:
         writer.emit(f"beqz r60, {name}")
         writer.emit("addi r60, r60, -1")
         writer.emit("nop 2")
@@ -150,7 +278,18 @@ def test_program():
     writer.emit("bgtz r1, loop")
     writer.emit(f"st r1, {RESULTS:#x}")
     writer.emit("end")
+
+    writer.start("adder")
+    adder(writer)
+    writer.start("saturate")
+    saturate(writer)
     return "\n".join(writer.lines) + "\n"
+
+
+def notes():
+    writer = Writer()
+    test_program(writer)
+    return writer.notes
 
 
 def assemble():

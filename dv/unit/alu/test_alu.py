@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import alu_programs
-from alu_model import AluModel, MASK, RUN_LIMIT, SAT_RECIP
+from alu_model import AluModel, MASK, MAX, MIN, RUN_LIMIT, SAT_RECIP
 from testbench import reset, start_clock, start_watchdog
 
 REG_STATUS = 0x00
@@ -18,9 +18,11 @@ REG_LAST_CYCLES = 0x10
 REG_WORST_CYCLES = 0x14
 REG_TIMEOUT_COUNT = 0x18
 
-SELECT_OPS, SELECT_FLOW, SELECT_RECIP, SELECT_LOOP, SELECT_SPIN = range(5)
+(SELECT_OPS, SELECT_FLOW, SELECT_RECIP, SELECT_LOOP, SELECT_ADDER, SELECT_SATURATE,
+ SELECT_SPIN) = range(7)
 
 PROGRAM = alu_programs.assemble()
+NOTES = alu_programs.notes()
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..")
 sys.path.insert(0, os.path.join(ROOT, "ucode"))
 import skd_asm  # noqa: E402
@@ -39,6 +41,88 @@ def operand(rng):
     if choice < 0.6:
         return (-rng.getrandbits(rng.randint(1, 40))) & MASK
     return rng.getrandbits(64)
+
+
+# ADDER OPERANDS
+BOUNDARIES = list(range(8, 64, 8))
+BLOCKS = [0x00, 0xFF, 0x80, 0x7F, 0x01, 0xFE]
+EXTREMES = [MIN & MASK, (MIN + 1) & MASK, MASK, 0, 1, MAX - 1, MAX, 1 << 32]
+
+
+def ones(low, high):
+    return ((1 << high) - 1) ^ ((1 << low) - 1)
+
+
+def carry_run(rng, low, high):
+    """a + b carries from bit low up into bit high, with random bits elsewhere."""
+    below = rng.getrandbits(low) if low else 0
+    above_a = rng.getrandbits(64) & ~ones(0, high + 1) & MASK
+    above_b = rng.getrandbits(64) & ~ones(0, high + 1) & MASK
+    return above_a | ones(low, high) | below, above_b | (1 << low)
+
+
+def borrow_run(rng, low, high):
+    """a - b borrows from bit low up into bit high, with random bits elsewhere."""
+    below = rng.getrandbits(low) if low else 0
+    above_a = rng.getrandbits(64) & ~ones(0, high + 1) & MASK
+    above_b = rng.getrandbits(64) & ~ones(0, high + 1) & MASK
+    return (above_a | (1 << high) | below) & MASK, above_b | (1 << low)
+
+
+def block_operand(rng):
+    value = 0
+    for index in range(8):
+        block = rng.choice(BLOCKS) if rng.random() < 0.75 else rng.getrandbits(8)
+        value |= block << (8 * index)
+    return value
+
+
+def block_pair(rng):
+    a = block_operand(rng)
+    kind = rng.randrange(5)
+    if kind == 0:
+        b = ~a & MASK
+    elif kind == 1:
+        b = (-a) & MASK
+    elif kind == 2:
+        b = a
+    elif kind == 3:
+        b = block_operand(rng)
+    else:
+        b = a ^ (0xFF << (8 * rng.randrange(8)))
+    # change a block or two of b, so runs stop in the middle
+    for _ in range(rng.randrange(3)):
+        b ^= rng.getrandbits(8) << (8 * rng.randrange(8))
+    return a, b
+
+
+def equal_half_pair(rng, high_equal):
+    halves = [0, 0xFFFFFFFF, 0x80000000, 0x7FFFFFFF, 1, 0xFFFFFFFE]
+    shared = rng.choice(halves) if rng.random() < 0.6 else rng.getrandbits(32)
+    first, second = (rng.choice(halves) if rng.random() < 0.5 else rng.getrandbits(32)
+                     for _ in range(2))
+    if high_equal:
+        return shared << 32 | first, shared << 32 | second
+    return first << 32 | shared, second << 32 | shared
+
+
+def chain_word(rng, kind, add):
+    """One word pair of a multiword chain: generates, propagates or kills C."""
+    if kind == "propagate":
+        a = rng.choice([MASK, 0, rng.getrandbits(64)])
+        return (a, ~a & MASK) if add else (a, a)
+    if kind == "random":
+        return rng.getrandbits(64), rng.getrandbits(64)
+    a = rng.getrandbits(64) | 1
+    if add:
+        room = (1 << 64) - a
+        b = room + rng.randrange(a) if kind == "generate" else rng.randrange(room - 1)
+        return a, b
+    b = rng.getrandbits(64)
+    while a == b:
+        b = rng.getrandbits(64)
+    low, high = sorted((a, b))
+    return (low, high) if kind == "generate" else (high, low)
 
 
 class AluBench:
@@ -128,17 +212,49 @@ class AluBench:
         await self.pulse_start()
         await ClockCycles(self.dut.clk, cycles + 6)
         if check:
-            assert self.stores == expected_stores, self.describe(expected_stores)
+            assert self.stores == expected_stores, self.describe(expected_stores, select, operands)
             status = await self.read(REG_STATUS)
             assert status & 1 == 0, "still running"
             assert await self.read(REG_LAST_CYCLES) == cycles
         return expected_stores, cycles
 
-    def describe(self, expected):
+    def describe(self, expected, select, operands):
+        notes = {}
+        if select < len(alu_programs.SECTIONS):
+            notes = NOTES.get(alu_programs.SECTIONS[select], {})
         for index, (got, want) in enumerate(zip(self.stores, expected)):
             if got != want:
-                return f"store {index}: got {got[0]:#x}={got[1]:#x}, expected {want[0]:#x}={want[1]:#x}"
+                where = f" ({notes[want[0]]})" if want[0] in notes else ""
+                values = ", ".join(f"r{number + 1}={value:#x}" for number, value in enumerate(operands))
+                return (f"store {index}{where}: got {got[0]:#x}={got[1]:#x}, "
+                        f"expected {want[0]:#x}={want[1]:#x}, with {values}")
         return f"{len(self.stores)} stores, expected {len(expected)}"
+
+    async def checked_run(self, select, operands, exact_events=False):
+        """A run from clear flags, then the flags and events against the model."""
+        self.model.flags = 0
+        pulses = self.saturation_pulses
+        await self.run(select, operands)
+        flags = await self.read(REG_SAT_FLAGS)
+        values = ", ".join(f"{value:#x}" for value in operands)
+        assert flags == self.model.flags, (
+            f"flags {flags:#x}, expected {self.model.flags:#x}, with operands {values}")
+        events = self.saturation_pulses - pulses
+        if exact_events:
+            assert events == bin(flags).count("1"), f"{events} events for flags {flags:#x}"
+        else:
+            assert (events > 0) == (flags != 0)
+            assert events <= bin(flags).count("1")
+        if flags:
+            await self.write(REG_SAT_FLAGS, flags)
+            assert await self.read(REG_SAT_FLAGS) == 0
+
+    async def adder_runs(self, pairs):
+        """The adder section on the pairs, four to a run in r1 to r8."""
+        for start in range(0, len(pairs), 4):
+            chunk = pairs[start:start + 4]
+            chunk += pairs[:4 - len(chunk)]
+            await self.checked_run(SELECT_ADDER, [value for pair in chunk for value in pair])
 
 
 async def make_bench(dut, cycles=400000):
@@ -165,6 +281,95 @@ async def test_operations(dut):
         assert events <= bin(flags).count("1")
         await bench.write(REG_SAT_FLAGS, flags)
         assert await bench.read(REG_SAT_FLAGS) == 0
+
+
+@cocotb.test()
+async def test_adder_carry_runs(dut):
+    """Carry and borrow runs from every 8-bit boundary to every one above it."""
+    bench = await make_bench(dut)
+    rng = random.Random(11)
+    pairs = []
+    for low in [0] + BOUNDARIES:
+        for high in [bound for bound in BOUNDARIES if bound > low] + [64]:
+            pairs.append(carry_run(rng, low, high))
+            pairs.append(borrow_run(rng, low, high))
+            # the same run from inside the block below to inside the block above
+            inner_low = low + rng.randrange(8) if low else 0
+            inner_high = max(inner_low + 1, high - rng.randrange(8)) if high < 64 else 64
+            pairs.append(rng.choice([carry_run, borrow_run])(rng, inner_low, inner_high))
+    await bench.adder_runs(pairs)
+
+
+@cocotb.test()
+async def test_adder_blocks(dut):
+    """All-ones, all-zero and sign blocks, complements, negations and equal halves."""
+    bench = await make_bench(dut)
+    rng = random.Random(12)
+    pairs = [block_pair(rng) for _ in range(64)]
+    pairs += [equal_half_pair(rng, high_equal=True) for _ in range(24)]
+    pairs += [equal_half_pair(rng, high_equal=False) for _ in range(8)]
+    await bench.adder_runs(pairs)
+
+
+@cocotb.test()
+async def test_adder_extremes(dut):
+    """Every pair of MIN, MAX and their neighbours, both orders."""
+    bench = await make_bench(dut)
+    pairs = [(a, b) for index, a in enumerate(EXTREMES) for b in EXTREMES[index:]]
+    await bench.adder_runs(pairs)
+
+
+@cocotb.test()
+async def test_carry_chains(dut):
+    """addc, adc and subc, sbc chains through words that generate, propagate or kill C."""
+    bench = await make_bench(dut)
+    rng = random.Random(13)
+    directed = [
+        ["generate", "propagate", "propagate", "propagate"],
+        ["generate", "propagate", "kill", "generate"],
+        ["kill", "propagate", "propagate", "generate"],
+        ["generate", "generate", "generate", "generate"],
+        ["propagate", "propagate", "propagate", "propagate"],
+        ["generate", "kill", "propagate", "propagate"],
+    ]
+    kinds = ["generate", "propagate", "kill", "random"]
+    plans = directed + [[rng.choice(kinds) for _ in range(4)] for _ in range(6)]
+    for add in (True, False):
+        for plan in plans:
+            operands = []
+            for kind in plan:
+                operands += chain_word(rng, kind, add)
+            await bench.checked_run(SELECT_ADDER, operands)
+
+
+@cocotb.test()
+async def test_adder_random(dut):
+    """Random operands on a fixed seed, edges and blocks mixed in."""
+    bench = await make_bench(dut)
+    rng = random.Random(14)
+    for _ in range(16):
+        operands = [operand(rng) if rng.random() < 0.6 else block_operand(rng) for _ in range(8)]
+        await bench.checked_run(SELECT_ADDER, operands)
+
+
+@cocotb.test()
+async def test_saturation_flags(dut):
+    """One adds and one subs per run, so each flag and event belongs to one pair."""
+    bench = await make_bench(dut)
+    rng = random.Random(15)
+    pairs = [(a, b) for a in EXTREMES for b in EXTREMES]
+    for _ in range(12):
+        # sums and differences at the clamp and one past it
+        a = rng.getrandbits(64)
+        for target in (MAX, MAX + 1, MIN, MIN - 1):
+            signed_a = a - (1 << 64) if a >> 63 else a
+            sum_b, difference_b = target - signed_a, signed_a - target
+            if MIN <= sum_b <= MAX:
+                pairs.append((a, sum_b & MASK))
+            if MIN <= difference_b <= MAX:
+                pairs.append((a, difference_b & MASK))
+    for a, b in pairs:
+        await bench.checked_run(SELECT_SATURATE, [a, b], exact_events=True)
 
 
 @cocotb.test()
