@@ -31,6 +31,9 @@ module skd_pm_bedge (
   localparam [25:0] B_HALF_FINE = 26'd3276800;
   localparam [17:0] PERIOD_FINE_FLOOR = 18'd136533;  // 409600/3 rounded down
 
+  // CARRY-SELECT ADD
+  `include "skd_select_add.vh"
+
   // CYCLE RESIDUE MODULO 48
   reg [5:0] residue_reg;
 
@@ -59,11 +62,16 @@ module skd_pm_bedge (
   end
 
   // STAGE 1: AGE AND RESIDUE
-  reg              b1_valid_reg;
-  reg [      31:0] b1_age_reg;
-  reg [       5:0] b1_residue_reg;
-  reg [FINE_W-1:0] b1_fine_reg;
-  reg [ LAT_W-1:0] b1_latency_reg;
+  reg               b1_valid_reg;
+  reg  [      31:0] b1_age_reg;
+  reg  [       5:0] b1_residue_reg;
+  reg  [FINE_W-1:0] b1_fine_reg;
+  reg  [ LAT_W-1:0] b1_latency_reg;
+
+  // The carry out of the age is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SELECT_W:0] age_sum = select_add(coarse_count, ~s_bedge_coarse, 1'b1);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (rst) begin
@@ -71,7 +79,7 @@ module skd_pm_bedge (
     end else begin
       b1_valid_reg <= bedge_take;
     end
-    b1_age_reg     <= coarse_count - s_bedge_coarse;
+    b1_age_reg     <= age_sum[SELECT_W-1:0];
     b1_residue_reg <= residue_reg;
     b1_fine_reg    <= s_bedge_fine;
     b1_latency_reg <= s_bedge_latency;

@@ -48,10 +48,13 @@ module skd_pm_ref (
 
   // The nominal count has no reset, to keep the reset net off its 32-bit
   // add. Its value is unused until the first reference after reset, which
-  // restarts the phase and clears the count. The reference valid is gated
-  // by the reset at the reference unit's port, so it selects after the add
-  // rather than ahead of it.
-  wire [31:0] nominal_sum = nominal_reg + tick_cycles;
+  // restarts the phase and clears the count. The tick and the reference are
+  // qualified by a registered copy of the reset, so they select after the
+  // add rather than ahead of it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SELECT_W:0] interval_sum = select_add(nominal_reg, interval_cycles_reg, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] nominal_sum = tick_take ? interval_sum[SELECT_W-1:0] : nominal_reg;
 
   always @(posedge clk) begin
     nominal_reg <= ref_take ? tick_cycles : nominal_sum;
@@ -70,19 +73,19 @@ module skd_pm_ref (
   end
 
   // STAGE 1: SPAN SINCE THE LAST REFERENCE
-  reg                   r1_valid_reg;
-  reg [           31:0] r1_span_reg;
-  reg [           31:0] r1_nominal_reg;
-  reg [   OFFSET_W-1:0] r1_offset_reg;
-  reg [`SKD_TIME_W-1:0] r1_time_reg;
-  reg [`SKD_TIME_W-1:0] r1_grid_reg;
-  reg                   r1_restart_reg;
-  reg                   have_prev_reg;
-  reg [           31:0] prev_coarse_reg;
+  reg                    r1_valid_reg;
+  reg  [           31:0] r1_span_reg;
+  reg  [           31:0] r1_nominal_reg;
+  reg  [   OFFSET_W-1:0] r1_offset_reg;
+  reg  [`SKD_TIME_W-1:0] r1_time_reg;
+  reg  [`SKD_TIME_W-1:0] r1_grid_reg;
+  reg                    r1_restart_reg;
+  reg                    have_prev_reg;
+  reg  [           31:0] prev_coarse_reg;
 
   // The carry out of the span is not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  SELECT_W:0] span_sum = select_add(s_ref_coarse, ~prev_coarse_reg, 1'b1);
+  wire [     SELECT_W:0] span_sum = select_add(s_ref_coarse, ~prev_coarse_reg, 1'b1);
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -92,7 +95,7 @@ module skd_pm_ref (
       r1_valid_reg <= ref_take;
     end
     r1_span_reg    <= span_sum[SELECT_W-1:0];
-    r1_nominal_reg <= nominal_reg + tick_cycles;
+    r1_nominal_reg <= nominal_sum;
     r1_offset_reg  <= s_ref_offset;
     r1_time_reg    <= s_ref_time;
     r1_grid_reg    <= grid_time;

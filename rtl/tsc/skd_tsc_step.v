@@ -25,9 +25,17 @@ module skd_tsc_step #(
   localparam RECENT_CYCLES = 1024;
   localparam RECENT_W = $clog2(RECENT_CYCLES + 1);
 
-  reg [`SKD_COARSE_W-1:0] boundary_reg;
-  reg [        GEN_W-1:0] generation_reg;
-  reg [     RECENT_W-1:0] recent_count_reg;
+  // CARRY-SELECT ADD
+  `include "skd_select_add.vh"
+
+  // The carry out of the boundary is not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       SELECT_W:0] boundary_sum = select_add(coarse_count, STEP_DELAY, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  [`SKD_COARSE_W-1:0] boundary_reg;
+  reg  [        GEN_W-1:0] generation_reg;
+  reg  [     RECENT_W-1:0] recent_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -35,7 +43,7 @@ module skd_tsc_step #(
       generation_reg   <= {GEN_W{1'b0}};
       recent_count_reg <= {RECENT_W{1'b0}};
     end else if (time_step) begin
-      boundary_reg     <= coarse_count + STEP_DELAY;
+      boundary_reg     <= boundary_sum[SELECT_W-1:0];
       generation_reg   <= generation_reg + 1'b1;
       recent_count_reg <= RECENT_CYCLES[RECENT_W-1:0];
     end else if (recent_count_reg != {RECENT_W{1'b0}}) begin
