@@ -450,7 +450,9 @@ full adders. PROD is formed as an array of 51 partial products (one for each
 bit of the 48-bit RTT, two for the signs and a constant row with the
 rounding half), reduced in carry-save form over two stages and added in two
 more. The calibration shares one adder of 11-bit parts between its sum,
-difference and update.
+difference and update. Its operands are taken into registers in the cycle
+before the parts are added, so no operand select lies in front of a carry
+chain.
 
 The engine issues at most one job per cycle. Each port has a queue of two
 decided exchanges, which takes the R_p and A0_p of the decision cycle with

@@ -118,8 +118,6 @@ module skd_twt_cal (
   // One sample at a time is in the engine or in its update.
   reg [3:0] state_reg;
   reg       low_step_reg;  // the low step of the adder, decoded ahead
-  reg       select_diff_reg;
-  reg       select_add_reg;
 
   assign m_sample_valid = request_valid & (state_reg == STATE_IDLE);
 
@@ -138,14 +136,10 @@ module skd_twt_cal (
 
   assign sum_phase = (phase_reg == PHASE_SUM);
 
-  // SAMPLE AND DIFFERENCE
-  reg [`SKD_DIFF_W-1:0] sample_reg;
+  // SUM AND DIFFERENCE
   reg [63:0] sum_reg;
   reg signed [33:0] diff_high_reg;
   reg [31:0] diff_low_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [65:0] step_reg;  // its top bits only repeat the sign
-  /* verilator lint_on UNUSEDSIGNAL */
   reg host_pending_reg;
 
   wire [65:0] diff_exact = {diff_high_reg, diff_low_reg};
@@ -178,16 +172,12 @@ module skd_twt_cal (
       done_event <= 1'b0;
       restart_event <= 1'b0;
       low_step_reg <= 1'b0;
-      select_diff_reg <= 1'b0;
-      select_add_reg <= 1'b0;
     end else begin
       sampling_reg <= sampling;
       reject_event <= 1'b0;
       done_event <= 1'b0;
       restart_event <= 1'b0;
       low_step_reg <= 1'b0;
-      select_diff_reg <= 1'b0;
-      select_add_reg <= 1'b0;
 
       // phase
       if (!sampling) begin
@@ -223,7 +213,6 @@ module skd_twt_cal (
             end else if (phase_reg == PHASE_UPDATE) begin
               state_reg <= STATE_DIFF_LOW;
               low_step_reg <= 1'b1;
-              select_diff_reg <= 1'b1;
             end else begin
               state_reg <= STATE_IDLE;
             end
@@ -271,7 +260,6 @@ module skd_twt_cal (
         STATE_STEP: begin
           state_reg <= STATE_ADD_LOW;
           low_step_reg <= 1'b1;
-          select_add_reg <= 1'b1;
         end
         STATE_ADD_LOW: begin
           state_reg <= STATE_ADD_HIGH;
@@ -289,14 +277,42 @@ module skd_twt_cal (
   // carries, so that no carry chain is longer than 12 bits.
   wire [63:0] load_value = $signed(sum_reg) >>> k_reg;
 
-  wire [63:0] operand_a = select_diff_reg ? sample_reg : (select_add_reg ? a0 : sum_reg);
-  wire [63:0] operand_b = select_diff_reg ? ~a0 : (select_add_reg ? step_reg[63:0] : sample_reg);
+  // OPERANDS
+  // The operands are taken into registers in the cycle before the low step,
+  // so that no select stands in front of the parts. The difference takes A0
+  // as the host load of that cycle leaves it.
+  reg  [63:0] operand_a_reg;
+  reg  [63:0] operand_b_reg;
+  reg         carry_in_reg;
+  wire [63:0] a0_after_engine = host_apply ? a0_load_value : a0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [65:0] step = $signed(diff_exact) >>> k_reg;  // its top bits only repeat the sign
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  always @(posedge clk) begin
+    if (state_reg == STATE_ENGINE) begin
+      if (phase_reg == PHASE_UPDATE) begin
+        operand_a_reg <= s_sample_value;
+        operand_b_reg <= ~a0_after_engine;
+        carry_in_reg  <= 1'b1;
+      end else begin
+        operand_a_reg <= sum_reg;
+        operand_b_reg <= s_sample_value;
+        carry_in_reg  <= 1'b0;
+      end
+    end else if (state_reg == STATE_STEP) begin
+      operand_a_reg <= a0;
+      operand_b_reg <= step[63:0];
+      carry_in_reg  <= 1'b0;
+    end
+  end
+
+  // PARTS
   localparam PART_W = 11;
   localparam PARTS = 6;
 
-  wire [PARTS*PART_W-1:0] wide_a = {{2{operand_a[63]}}, operand_a};
-  wire [PARTS*PART_W-1:0] wide_b = {{2{operand_b[63]}}, operand_b};
+  wire [PARTS*PART_W-1:0] wide_a = {{2{operand_a_reg[63]}}, operand_a_reg};
+  wire [PARTS*PART_W-1:0] wide_b = {{2{operand_b_reg[63]}}, operand_b_reg};
 
   reg [PART_W:0] part_reg[0:PARTS-1];
 
@@ -305,7 +321,7 @@ module skd_twt_cal (
     if (low_step_reg) begin
       for (i = 0; i < PARTS; i = i + 1) begin
         part_reg[i] <= {1'b0, wide_a[i*PART_W+:PART_W]} + {1'b0, wide_b[i*PART_W+:PART_W]} +
-            {{PART_W{1'b0}}, (i == 0) ? select_diff_reg : 1'b0};
+            {{PART_W{1'b0}}, (i == 0) ? carry_in_reg : 1'b0};
       end
     end
   end
@@ -324,15 +340,9 @@ module skd_twt_cal (
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_ENGINE) begin
-      sample_reg <= s_sample_value;
-    end
     if (state_reg == STATE_DIFF_HIGH) begin
       diff_high_reg <= joined[65:32];
       diff_low_reg  <= joined[31:0];
-    end
-    if (state_reg == STATE_STEP) begin
-      step_reg <= $signed(diff_exact) >>> k_reg;
     end
   end
 
