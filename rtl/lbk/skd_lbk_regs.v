@@ -116,18 +116,28 @@ module skd_lbk_regs #(
       (block == BLOCK_PATH || block == BLOCK_START || block == BLOCK_LENGTH || block == BLOCK_INIT);
   assign write_hit = request_reg && write_reg && mapped && writable;
 
-  assign load_valid = write_hit && block == BLOCK_INIT;
+  // INITIAL LATENCY LOAD
+  // A load of INIT is decoded from the bus and registered with the request,
+  // because in the tracker it selects the rise test and the value for the
+  // latency in use of every channel.
+  reg load_valid_reg;
+  wire request_load = s_reg_req && accept && s_reg_write && s_reg_addr[1:0] == 2'b00 &&
+      s_reg_addr[9:7] == BLOCK_INIT && s_reg_addr[6:2] < CH_COUNT;
+
+  assign load_valid   = load_valid_reg;
   assign load_channel = index;
-  assign load_value = wdata_reg[LAT_W-1:0];
+  assign load_value   = wdata_reg[LAT_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
-      request_reg <= 1'b0;
-      write_reg   <= 1'b0;
-      addr_reg    <= {ADDR_W{1'b0}};
-      wdata_reg   <= {DATA_W{1'b0}};
+      request_reg    <= 1'b0;
+      write_reg      <= 1'b0;
+      addr_reg       <= {ADDR_W{1'b0}};
+      wdata_reg      <= {DATA_W{1'b0}};
+      load_valid_reg <= 1'b0;
     end else begin
-      request_reg <= s_reg_req && accept;
+      request_reg    <= s_reg_req && accept;
+      load_valid_reg <= request_load;
       if (s_reg_req && accept) begin
         write_reg <= s_reg_write;
         addr_reg  <= s_reg_addr;

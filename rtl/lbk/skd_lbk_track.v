@@ -12,7 +12,7 @@ module skd_lbk_track #(
     input wire [3:0] gain_beta_shift,
 
     // HOST LOAD OF AN INITIAL LATENCY
-    input wire                  load_valid,
+    input wire                  load_valid,    // a channel below N_CH
     input wire [ `SKD_CH_W-1:0] load_channel,
     input wire [`SKD_LAT_W-1:0] load_value,
 
@@ -34,8 +34,6 @@ module skd_lbk_track #(
 
   localparam LAT_W = `SKD_LAT_W;
   localparam SEL_W = $clog2(N_CH);
-  localparam integer CH_COUNT_INDEX = N_CH;
-  localparam [`SKD_CH_W-1:0] CH_COUNT = CH_COUNT_INDEX[`SKD_CH_W-1:0];
   localparam CH_W = `SKD_CH_W;
   localparam WORD_W = 32;
   localparam WIDE_W = 34;
@@ -327,7 +325,6 @@ module skd_lbk_track #(
   // or later, when it lies at most RISE_SLACK above the smallest latency
   // announced for the channel over the last one to two rounds of RISE_HOLD
   // cycles.
-  wire                load_write;
   wire                track_write;
   wire                write_any;
   wire                load_range;
@@ -335,29 +332,25 @@ module skd_lbk_track #(
   wire    [ CH_W-1:0] write_channel;
   wire    [LAT_W-1:0] write_lat;
   wire                write_range;
-  wire    [LAT_W-1:0] write_test;
-  reg     [LAT_W-1:0] load_recent;
-  reg     [LAT_W-1:0] load_older;
-  reg     [LAT_W-1:0] track_recent;
-  reg     [LAT_W-1:0] track_older;
-  wire                load_at_once;
-  wire                track_at_once;
-  wire                write_at_once;
+  wire    [  LAT_W:0] load_floor;
+  wire    [  LAT_W:0] track_floor;
+  wire    [ N_CH-1:0] at_once;
+  reg                 write_at_once;
   integer             floor_index;
   integer             index;
 
-  assign load_write = load_valid && load_channel < CH_COUNT;
   assign track_write = write_back && !op_killed_reg;
-  assign write_any = load_write || track_write;
+  assign write_any = load_valid || track_write;
   assign load_range = load_value > LAT_SPAN;
   assign load_lat = load_range ? LAT_SPAN : load_value;
-  assign write_channel = load_write ? load_channel : op_channel_reg;
-  assign write_lat = load_write ? load_lat : new_lat_reg;
-  assign write_range = load_write ? load_range : new_range_reg;
+  assign write_channel = load_valid ? load_channel : op_channel_reg;
+  assign write_lat = load_valid ? load_lat : new_lat_reg;
+  assign write_range = load_valid ? load_range : new_range_reg;
 
-  // A load is tested before its clamp. A clamped load that fails the test
-  // only waits longer.
-  assign write_test = load_write ? load_value : new_lat_reg;
+  // The floor of a write is formed for a load and for a tracker result, and
+  // the load picks one after the adds.
+  assign load_floor = {1'b0, load_value} + RISE_SLACK;
+  assign track_floor = {1'b0, new_lat_reg} + RISE_SLACK;
 
   // ANNOUNCED LATENCIES AND THEIR FLOORS
   // Each floor holds the smallest announced latency of a round plus
@@ -387,31 +380,26 @@ module skd_lbk_track #(
           last_floor_reg[LAT_W-1:0] : recent_reg[channel];
       assign settled[channel] = !written_last && announce_reg[channel] <= recent_reg[channel] &&
           announce_reg[channel] <= older_reg[channel];
+
+      // A load and a tracker result are each tested against the floors of
+      // every channel, so that no select stands in front of the compares. A
+      // load is tested before its clamp, and a clamped load that fails the
+      // test only waits longer.
+      wire load_fits = load_value <= recent_reg[channel] && load_value <= older_reg[channel];
+      wire track_fits = new_lat_reg <= recent_reg[channel] && new_lat_reg <= older_reg[channel];
+
+      assign at_once[channel] = !written_last && (load_valid ? load_fits : track_fits);
     end
   endgenerate
 
+  // test of the written channel
   always @* begin
-    load_recent  = {LAT_W{1'b0}};
-    load_older   = {LAT_W{1'b0}};
-    track_recent = {LAT_W{1'b0}};
-    track_older  = {LAT_W{1'b0}};
+    write_at_once = 1'b0;
     for (floor_index = 0; floor_index < N_CH; floor_index = floor_index + 1) begin
-      load_recent = load_recent |
-          (recent_reg[floor_index] & {LAT_W{load_channel == floor_index[CH_W-1:0]}});
-      load_older = load_older |
-          (older_reg[floor_index] & {LAT_W{load_channel == floor_index[CH_W-1:0]}});
-      track_recent = track_recent |
-          (recent_reg[floor_index] & {LAT_W{op_channel_reg == floor_index[CH_W-1:0]}});
-      track_older = track_older |
-          (older_reg[floor_index] & {LAT_W{op_channel_reg == floor_index[CH_W-1:0]}});
+      write_at_once = write_at_once ||
+          (at_once[floor_index] && write_channel == floor_index[CH_W-1:0]);
     end
   end
-
-  assign load_at_once = load_value <= load_recent && load_value <= load_older &&
-      !(last_write_reg && last_channel_reg == load_channel);
-  assign track_at_once = new_lat_reg <= track_recent && new_lat_reg <= track_older &&
-      !(last_write_reg && last_channel_reg == op_channel_reg);
-  assign write_at_once = load_write ? load_at_once : track_at_once;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -437,10 +425,10 @@ module skd_lbk_track #(
       lat_write_value  <= write_lat;
       last_write_reg   <= write_any;
       last_channel_reg <= write_channel;
-      last_floor_reg   <= {1'b0, write_test} + RISE_SLACK;
+      last_floor_reg   <= load_valid ? load_floor : track_floor;
       round_reg        <= round_end ? {ROUND_W{1'b0}} : round_reg + 1'b1;
 
-      if (load_write) begin
+      if (load_valid) begin
         estimate_reg[load_channel[SEL_W-1:0]] <= {{(WORD_W - LAT_W) {1'b0}}, load_value};
         drift_reg[load_channel[SEL_W-1:0]]    <= {WORD_W{1'b0}};
       end else if (track_write) begin
@@ -452,8 +440,8 @@ module skd_lbk_track #(
         if (write_any && write_channel == index[CH_W-1:0]) begin
           announce_reg[index]       <= write_lat;
           announce_range_reg[index] <= write_range;
-          pending_reg[index]        <= !write_at_once;
-          if (write_at_once) begin
+          pending_reg[index]        <= !at_once[index];
+          if (at_once[index]) begin
             lat_use_reg[index]   <= write_lat;
             lat_range_reg[index] <= write_range;
           end
