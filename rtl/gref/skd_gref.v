@@ -266,12 +266,12 @@ module skd_gref (
   reg  [31:0] end_prev_reg;
   reg  [31:0] end_cur_reg;
 
-  // The end count is added as two halves of 16 bits, the upper one with and
-  // without a carry in, and the carry of the lower half picks one.
-  wire [16:0] end_lower = {1'b0, tick_coarse_reg[15:0]} + {1'b0, cfg_acq_end[15:0]};
-  wire [15:0] end_upper = tick_coarse_reg[31:16] + cfg_acq_end[31:16];
-  wire [15:0] end_upper_carry = tick_coarse_reg[31:16] + cfg_acq_end[31:16] + 16'd1;
-  wire [31:0] end_sum = {end_lower[16] ? end_upper_carry : end_upper, end_lower[15:0]};
+  `include "skd_select_add.vh"
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SELECT_W:0] end_select = select_add(tick_coarse_reg, cfg_acq_end, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] end_sum = end_select[31:0];
 
   always @(posedge clk) begin
     if (rst) begin

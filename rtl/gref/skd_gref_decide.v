@@ -174,11 +174,22 @@ module skd_gref_decide (
       .sum(corrected_offset)
   );
 
+  // The residual's interval and sign are registered, so that the candidate
+  // flags reach no carry chain. They settle a cycle after the candidate,
+  // well before the corrected offset does.
+  reg [63:0] residual_interval_reg;
+  reg residual_sub_reg;
+
+  always @(posedge clk) begin
+    residual_interval_reg <= (nearest_used == 2'b00) ? 64'd0 : interval_wide;
+    residual_sub_reg      <= ~nearest_used[1];
+  end
+
   skd_gref_add u_residual (
       .clk(clk),
       .a  (corrected_offset),
-      .b  (nearest_used == 2'b00 ? 64'd0 : interval_wide),
-      .sub(~nearest_used[1]),
+      .b  (residual_interval_reg),
+      .sub(residual_sub_reg),
       .sum(residual)
   );
 

@@ -51,6 +51,8 @@ module skd_tod_counter (
   localparam [1:0] SLEW_BOUND = 2'd1;
   localparam [1:0] SLEW_REM = 2'd2;
 
+  `include "skd_select_add.vh"
+
   // RESET VALUES
   // The constant functions use only the low bits of their
   // wide intermediates.
@@ -210,14 +212,22 @@ module skd_tod_counter (
   wire [4:0] sub_sum = {1'b0, sub_reg} + {1'b0, inc_reg[51:48]};
   wire sub_carry = (sub_sum >= 5'd12);
   wire [3:0] sub_wrapped = sub_carry ? sub_sum[3:0] - 4'd12 : sub_sum[3:0];
-  // The digit's carry selects between two sums, so it does not start the
-  // carry chain.
-  wire [24:0] frac_lo_plain = {1'b0, frac_lo_reg} + {1'b0, inc_reg[23:0]};
-  wire [24:0] frac_lo_carried = {1'b0, frac_lo_reg} + {1'b0, inc_reg[23:0]} + 25'd1;
-  wire [24:0] frac_lo_sum = sub_carry ? frac_lo_carried : frac_lo_plain;
+  // The digit's carry enters a carry-select add, so it only picks blocks
+  // and never starts a ripple through the fraction.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SELECT_W:0] frac_lo_select = select_add(
+      {8'd0, frac_lo_reg}, {8'd0, inc_reg[23:0]}, sub_carry
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [24:0] frac_lo_sum = frac_lo_select[24:0];
 
   // SEGMENT 1: FRACTION BITS 47:24
-  wire [24:0] frac_hi_sum = {1'b0, frac_hi_reg} + {1'b0, inc_hi_reg} + {24'd0, carry_lo_reg};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SELECT_W:0] frac_hi_select = select_add(
+      {8'd0, frac_hi_reg}, {8'd0, inc_hi_reg}, carry_lo_reg
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [24:0] frac_hi_sum = frac_hi_select[24:0];
 
   // SEGMENT 2: NANOSECONDS
   // The increment is 2 ns plus a carry, so a wrap at 10^9 is only possible

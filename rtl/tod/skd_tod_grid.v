@@ -56,6 +56,8 @@ module skd_tod_grid (
   localparam [4:0] MUL_INDEX = 5'd5;
   localparam [1:0] QUADRANT_NEXT = 2'd2;
 
+  `include "skd_select_add.vh"
+
   // INTERVAL DECODE
   // An interval divides 10^6 us when it is 2^a 5^b with a and b up to 6, and
   // then E is 2^(6-a) 5^(6-b). The write is compared with all 49 such values
@@ -251,7 +253,10 @@ module skd_tod_grid (
 
   // FOLLOWING GRID POINT, TWO STAGES
   wire [16:0] next_idx_plus = next_idx_reg + 17'd1;
-  wire [29:0] next_ns_plus = next_ns_reg + active_ns_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SELECT_W:0] next_ns_select = select_add({2'd0, next_ns_reg}, {2'd0, active_ns_reg}, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [29:0] next_ns_plus = next_ns_select[29:0];
   wire [24:0] next_sec_lo_plus = {1'b0, next_sec_reg[23:0]} + 25'd1;
   wire [23:0] follow_sec_hi = follow_sec_hi_reg + {23'd0, follow_sec_lo_reg[24]};
 

@@ -45,6 +45,8 @@ module skd_tod_link (
   localparam [9:0] CODE_FINE = 10'd533;  // P/256 is 533 1/3 fine units
   localparam [7:0] THIRD_K = 8'd171;  // floor(c / 3) = (171 c) >> 9 for c below 256
 
+  `include "skd_select_add.vh"
+
   // TARGET AT A TICK
   // The grid time and the shift are read three cycles after the tick, where
   // they agree also when a step at this tick or a remainder tick moves them.
@@ -61,7 +63,13 @@ module skd_tod_link (
   reg [15:0] load_sec_reg;
   reg [29:0] load_ns_reg;
 
-  wire [30:0] wrapped = sum_reg + WRAP_BIAS;
+  // Both wide adds are carry-select adds of 8-bit blocks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SELECT_W:0] lead_sum = select_add({2'd0, next_ns}, {2'd0, phase_reg}, 1'b0);
+  wire [SELECT_W:0] target_sum = select_add({2'd0, lead_ns_reg}, {2'd0, neg_ns_reg}, 1'b0);
+  wire [SELECT_W:0] wrap_sum = select_add({1'b0, sum_reg}, {1'b0, WRAP_BIAS}, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [30:0] wrapped = wrap_sum[30:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -89,12 +97,12 @@ module skd_tod_link (
   always @(posedge clk) begin
     // The grid time plus a phase below the interval stays in its second.
     if (tick_pipe_reg[2]) begin
-      lead_ns_reg  <= next_ns + phase_reg;
+      lead_ns_reg  <= lead_sum[29:0];
       sec_reg      <= next_sec - 16'd1 - shift_sec_less;
       sec_plus_reg <= next_sec - shift_sec_less;
       neg_ns_reg   <= shift_neg_ns;
     end
-    sum_reg      <= {1'b0, lead_ns_reg} + {1'b0, neg_ns_reg};
+    sum_reg      <= target_sum[30:0];
     load_sec_reg <= wrapped[30] ? sec_plus_reg : sec_reg;
     load_ns_reg  <= wrapped[30] ? wrapped[29:0] : sum_reg[29:0];
   end
