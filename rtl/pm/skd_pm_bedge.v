@@ -31,9 +31,6 @@ module skd_pm_bedge (
   localparam [25:0] B_HALF_FINE = 26'd3276800;
   localparam [17:0] PERIOD_FINE_FLOOR = 18'd136533;  // 409600/3 rounded down
 
-  // CARRY-SELECT ADD
-  `include "skd_select_add.vh"
-
   // CYCLE RESIDUE MODULO 48
   reg [5:0] residue_reg;
 
@@ -62,16 +59,29 @@ module skd_pm_bedge (
   end
 
   // STAGE 1: AGE AND RESIDUE
-  reg               b1_valid_reg;
-  reg  [      31:0] b1_age_reg;
-  reg  [       5:0] b1_residue_reg;
-  reg  [FINE_W-1:0] b1_fine_reg;
-  reg  [ LAT_W-1:0] b1_latency_reg;
+  localparam AGE_LOW_W = 12;
+  localparam AGE_HIGH_W = 32 - AGE_LOW_W;
 
-  // The carry out of the age is not used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SELECT_W:0] age_sum = select_add(coarse_count, ~s_bedge_coarse, 1'b1);
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg b1_valid_reg;
+  reg [AGE_LOW_W-1:0] b1_age_reg;
+  reg b1_recent_reg;
+  reg [5:0] b1_residue_reg;
+  reg [FINE_W-1:0] b1_fine_reg;
+  reg [LAT_W-1:0] b1_latency_reg;
+
+  // Only the low 12 bits of the age and whether the rest are zero are used.
+  // The high part is zero when coarse - edge has no bits above 12, which is
+  // tested without a carry chain: with a carry out of the low bits the high
+  // halves are equal, and without one their sum x + ~y is zero, that is
+  // x ^ ~y == (x | ~y) << 1.
+  wire [AGE_LOW_W:0] age_low = {1'b0, coarse_count[AGE_LOW_W-1:0]} +
+      {1'b0, ~s_bedge_coarse[AGE_LOW_W-1:0]} + {{AGE_LOW_W{1'b0}}, 1'b1};
+  wire [AGE_HIGH_W-1:0] coarse_high = coarse_count[31:AGE_LOW_W];
+  wire [AGE_HIGH_W-1:0] edge_high_inverted = ~s_bedge_coarse[31:AGE_LOW_W];
+  wire high_equal = (coarse_high == ~edge_high_inverted);
+  wire high_sum_zero = ((coarse_high ^ edge_high_inverted) ==
+                        {(coarse_high[AGE_HIGH_W-2:0] | edge_high_inverted[AGE_HIGH_W-2:0]), 1'b0});
+  wire age_recent = age_low[AGE_LOW_W] ? high_equal : high_sum_zero;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -79,7 +89,8 @@ module skd_pm_bedge (
     end else begin
       b1_valid_reg <= bedge_take;
     end
-    b1_age_reg     <= age_sum[SELECT_W-1:0];
+    b1_age_reg     <= age_low[AGE_LOW_W-1:0];
+    b1_recent_reg  <= age_recent;
     b1_residue_reg <= residue_reg;
     b1_fine_reg    <= s_bedge_fine;
     b1_latency_reg <= s_bedge_latency;
@@ -121,8 +132,8 @@ module skd_pm_bedge (
       b2_valid_reg <= 1'b0;
       b2_old_reg   <= 1'b0;
     end else begin
-      b2_valid_reg <= b1_valid_reg & (b1_age_reg[31:12] == 20'd0);
-      b2_old_reg   <= b1_valid_reg & (b1_age_reg[31:12] != 20'd0);
+      b2_valid_reg <= b1_valid_reg & b1_recent_reg;
+      b2_old_reg   <= b1_valid_reg & ~b1_recent_reg;
     end
     b2_age_mod_reg <= {age_mod3(age_weight), b1_age_reg[3:0]};
     b2_residue_reg <= b1_residue_reg;
