@@ -76,14 +76,13 @@ module skd_tsc_capture #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [N_CH-1:0] code_valid;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [N_CH-1:0] accepted = in_valid_reg & code_ready;
+  wire [N_CH-1:0] code_room;
+  wire [N_CH-1:0] accepted = in_valid_reg & code_room;
 
   genvar ch;
   generate
     for (ch = 0; ch < N_CH; ch = ch + 1) begin : g_code
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [$clog2(CODE_DEPTH):0] level;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       skd_fifo #(
           .WIDTH(ENTRY_W),
@@ -99,6 +98,12 @@ module skd_tsc_capture #(
           .m_data (code_head[ch*ENTRY_W+:ENTRY_W]),
           .level  (level)
       );
+
+      // The group takes the room from the level, which is a register, rather
+      // than from the FIFO's ready, whose reset term would otherwise reach
+      // the write of every group word. In reset the group FIFO's pointers are
+      // cleared, so a group written there is never read.
+      assign code_room[ch] = (level != CODE_DEPTH[$clog2(CODE_DEPTH):0]);
     end
   endgenerate
 
