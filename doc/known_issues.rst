@@ -93,29 +93,6 @@ The fiber ports are in the RTL of both builds and pass their unit and
 top-level suites. The release runs of version 1.1 are not done yet, and
 these items stand until they are:
 
-- ``make synth`` and ``make synth-small`` miss the clock on this tree, the
-  large build by 128.6 ps at 129 endpoints and the small build by 47.8 ps
-  at 3 endpoints. The large build's worst paths run from the operand select
-  of a fiber port's calibration adder into its first part sum
-  (``u_twt.g_port[*].u_cal``), from the link-mark stages of ``skd_tod``
-  (``u_tod.g_fib[*]``) and in the sequencer's register file. The small
-  build's run from the upper half of a 64-bit add into the hold stage of
-  the sequencer's register file (``u_alu.u_regfile``). None of these paths
-  changed with the fiber ports' defect fixes, but small RTL changes away
-  from them move the figures by up to 150 ps: the small build met the clock
-  with +34.1 ps before the stream's output stage was let fill to four
-  records, and gave -124.4 ps with that one line changed. Two rounds of
-  fixes were made for the large build (the fiber unit pipelined to +92.6 ps
-  as its own top, the link mark's target stages taken out of reset, the
-  FIFO's adders kept off the reset), and earlier runs of it gave -84.2,
-  -140.9, -141.2 and -180.2 ps (the last at high effort), each with its
-  worst paths in other units. The block roughly doubled with the fiber
-  ports (543,090 cells and 147,564 registers against 266,478 and 67,163),
-  and most failing paths come from the reset input or from selects of wide
-  muxes, whose buffer trees grew with it. We take this as the miss after
-  two attempts. The next step is a registered reset tree per unit,
-  registered operand selects in the calibration adder and a register
-  between the sequencer's upper add and its register file's hold stage.
 - ``skd_twt`` is in the unit list of ``make pnr`` but has not been laid
   out, and both whole-build layouts were not run on the RTL of this change.
   Every other unit is laid out and proved on the RTL of this tree
@@ -192,6 +169,12 @@ Verification gaps
 These checks were run only in part, or under conditions other than those of
 the product. Each entry says what is left open.
 
+- ``unit-twt_stat`` does not run on the simulator of record. Every case
+  stops when the bench first reads the transmitted frames of the fiber
+  ports and finds unknown bits in them. Resetting the frame registers of
+  the unit testbench did not clear it, so another unknown reaches the
+  frames. The suite runs under Verilator in CI, from a random start, and
+  passes there. ``make record`` was not run with the fiber ports.
 - Mutant M031 (reset value of ``e1_branch_reg`` in ``skd_alu``) is proved
   equivalent to the unmutated sequencer only to depth 12
   (``dv/mutants/equiv/M031.sby``), from a common all-zero start state,
