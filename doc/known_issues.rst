@@ -93,10 +93,9 @@ The fiber ports are in the RTL of both builds and pass their unit and
 top-level suites. The release runs of version 1.1 are not done yet, and
 these items stand until they are:
 
-- ``skd_twt`` is in the unit list of ``make pnr`` but has not been laid
-  out, and both whole-build layouts were not run on the RTL of this change.
-  Every other unit is laid out and proved on the RTL of this tree
-  (doc/layout.rst).
+- Neither whole build was laid out from the RTL with the fiber ports.
+  Every unit, ``skd_twt`` included, is laid out and proved on the RTL of
+  this tree (doc/layout.rst).
 - The pairing of replies with table entries and marks is model-checked
   (``make model``, outside CI, formal/model/README.rst), but no SymbiYosys
   proof covers ``skd_twt`` or the delivery bound, and ``make gate`` was not
