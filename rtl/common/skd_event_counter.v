@@ -19,23 +19,20 @@ module skd_event_counter #(
   localparam COUNT_AFTER_CLEAR = (CLEAR_RULE == "COUNT_AFTER_CLEAR");
 
   localparam BLOCK_W = 8;
-  localparam LOW_W = (STEP_W > BLOCK_W) ? STEP_W : BLOCK_W;
+  localparam LOW_WANTED = (STEP_W > BLOCK_W) ? STEP_W : BLOCK_W;
+  localparam LOW_W = (WIDTH > LOW_WANTED) ? LOW_WANTED : WIDTH;
   localparam HIGH_W = WIDTH - LOW_W;
-  localparam BLOCKS = (HIGH_W + BLOCK_W - 1) / BLOCK_W;
+  localparam BLOCKS = (HIGH_W > 0) ? (HIGH_W + BLOCK_W - 1) / BLOCK_W : 1;
   localparam [BLOCK_W-1:0] BLOCK_ONE = 1;
 
-  reg     [         WIDTH-1:0] count_reg;
-  reg     [         WIDTH-1:0] count_next;
-  wire    [           LOW_W:0] addend;
-  wire    [           LOW_W:0] low_sum;
-  reg     [BLOCKS*BLOCK_W-1:0] high_padded;
-  reg     [BLOCKS*BLOCK_W-1:0] high_sum;
-  reg     [       BLOCK_W-1:0] high_block;
-  reg                          ones_below;
-  wire                         low_carry;
-  wire                         overflow;
-  wire                         event_seen;
-  integer                      block;
+  reg  [WIDTH-1:0] count_reg;
+  reg  [WIDTH-1:0] count_next;
+  wire [  LOW_W:0] addend;
+  wire [  LOW_W:0] low_sum;
+  wire [WIDTH-1:0] sum;
+  wire             low_carry;
+  wire             overflow;
+  wire             event_seen;
 
   // LOW BLOCK
   // A one-bit step adds a constant one, so the event only selects the sum
@@ -49,18 +46,33 @@ module skd_event_counter #(
   // Every block is incremented and tested for all ones beside the low add,
   // so the low carry only selects. The top block is padded with ones, so
   // that its test covers its own bits alone.
-  always @(*) begin
-    high_padded = {(BLOCKS * BLOCK_W) {1'b1}};
-    high_padded[HIGH_W-1:0] = count_reg[WIDTH-1:LOW_W];
-    ones_below = 1'b1;
-    for (block = 0; block < BLOCKS; block = block + 1) begin
-      high_block = high_padded[block*BLOCK_W+:BLOCK_W];
-      high_sum[block*BLOCK_W+:BLOCK_W] = (low_carry & ones_below) ? high_block + BLOCK_ONE : high_block;
-      ones_below = ones_below & (&high_block);
-    end
-  end
+  generate
+    if (HIGH_W > 0) begin : g_high
+      reg     [BLOCKS*BLOCK_W-1:0] high_padded;
+      reg     [BLOCKS*BLOCK_W-1:0] high_sum;
+      reg     [       BLOCK_W-1:0] high_block;
+      reg                          ones_below;
+      integer                      block;
 
-  assign overflow = low_carry & ones_below;
+      always @(*) begin
+        high_padded = {(BLOCKS * BLOCK_W) {1'b1}};
+        high_padded[HIGH_W-1:0] = count_reg[WIDTH-1:LOW_W];
+        ones_below = 1'b1;
+        for (block = 0; block < BLOCKS; block = block + 1) begin
+          high_block = high_padded[block*BLOCK_W+:BLOCK_W];
+          high_sum[block*BLOCK_W+:BLOCK_W] = (low_carry & ones_below) ? high_block + BLOCK_ONE :
+              high_block;
+          ones_below = ones_below & (&high_block);
+        end
+      end
+
+      assign overflow = low_carry & ones_below;
+      assign sum = {high_sum[HIGH_W-1:0], low_sum[LOW_W-1:0]};
+    end else begin : g_low_only
+      assign overflow = low_carry;
+      assign sum = low_sum[LOW_W-1:0];
+    end
+  endgenerate
 
   // The clear selects its value beside the adder, never through it.
   always @(*) begin
@@ -73,7 +85,7 @@ module skd_event_counter #(
     end else if (overflow) begin
       count_next = {WIDTH{1'b1}};
     end else begin
-      count_next = {high_sum[HIGH_W-1:0], low_sum[LOW_W-1:0]};
+      count_next = sum;
     end
   end
 
