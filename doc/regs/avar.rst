@@ -20,7 +20,7 @@ Offset  Name             Access  Reset        Fields
 0x00C   BUILD            R       N_TAU        number of levels
 0x010   INVALID_EPOCHS   RW      0            ticks that ended an epoch without all three series valid,
                                               the first tick after reset included
-0x014   MISSED_EPOCHS    RW      0            ticks that closed a due level the program left open
+0x014   MISSED_EPOCHS    RW      0            ticks that ended an epoch with a due level left open
 0x018   DUE              R       0            [N_TAU-1:0] levels due in this epoch
 0x100   RESULT[k][j]     R       0            results of level k at 0x100 + 32 k + 4 j, below
 ======  ===============  ======  ===========  ============================================================

@@ -66,8 +66,10 @@ at the tick that ends it, never before.
 The program writes the ring of every due level in every epoch, valid or not.
 A level still open at the next tick, because the program skipped the epoch
 or did not reach it, is closed by the unit with an invalid sample, so the
-ring keeps its spacing. The missed-epoch counter counts the ticks at which
-that happened.
+ring keeps its spacing. MISSED_EPOCHS counts the ticks at which any due level
+was still open. A restart tick counts as well, although the restart clears
+the ring instead of closing the level. The first tick after reset finds no
+level due and does not count.
 
 Sums of squares
 ---------------

@@ -122,7 +122,7 @@ module skd_avar_sched #(
       committed_reg <= committed_next;
       rotate_reg    <= rotate_next;
       last_due_reg  <= last_due_next;
-      missed_reg    <= ~restart_now & |skipped;
+      missed_reg    <= |skipped;
       if (epoch_tick) begin
         pending_reg   <= 1'b0;
         restarted_reg <= restart_now;

@@ -90,18 +90,16 @@ class AvarStateModel:
         restart = interval_changed or self.restart_pending or self.pending
         if self.valid_bits != 7:
             self.invalid_count = min(self.invalid_count + 1, 0xFFFFFFFF)
+        left_open = [k for k in range(self.levels) if self.open(k)]
+        if left_open:
+            self.missed_count = min(self.missed_count + 1, 0xFFFFFFFF)
         if restart:
             self.restart_levels()
             self.epoch = 0
         else:
-            missed = False
-            for k in range(self.levels):
-                if self.due >> k & 1 and not self.committed >> k & 1:
-                    self.valid[k][self.pointer[k]] = 0
-                    self.pointer[k] = (self.pointer[k] + 1) % 16
-                    missed = True
-            if missed:
-                self.missed_count = min(self.missed_count + 1, 0xFFFFFFFF)
+            for k in left_open:
+                self.valid[k][self.pointer[k]] = 0
+                self.pointer[k] = (self.pointer[k] + 1) % 16
             self.epoch = (self.epoch + 1) % (1 << max(1, self.levels - 4))
         self.restarted = int(restart)
         self.pending = False
