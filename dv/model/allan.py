@@ -125,6 +125,7 @@ class AllanEstimator:
         self.missed = 0
         self.invalid = 0
         self.validity = 0
+        self.unreached = False
         self.results = [self._empty() for _ in range(n_tau)]
         self.finalized = [None] * n_tau
         self.pending_restart = True
@@ -148,19 +149,29 @@ class AllanEstimator:
         self.results = [self._empty() for _ in range(self.n_tau)]
         self.finalized = [None] * self.n_tau
 
-    def epoch(self, x_ag, x_bg, x_ab, valid_bits, interval_us=None, ran=True):
+    def epoch(self, x_ag, x_bg, x_ab, valid_bits, interval_us=None, ran=True,
+              interval_changed=False):
         """One tick and the program run that follows it. valid_bits as r35
         (bit 0 x_AG, bit 1 x_BG, bit 2 x_AB). ran=False models an epoch the
         program did not reach, which the unit closes with invalid samples.
+        interval_changed is the pulse of that name with the tick. A new
+        interval_us restarts as well, because a change always pulses it.
         Returns the list of levels that were due."""
         # The tick ends the previous epoch, whose validity word is cleared
-        # at reset, so the first tick after reset counts as invalid.
+        # at reset, so the first tick after reset counts as invalid. An
+        # unreached epoch counts as missed here too, even when this tick
+        # restarts.
         self.ticks += 1
         if self.validity & 7 != 7:
             self.invalid += 1
+        if self.unreached:
+            self.missed += 1
         self.validity = valid_bits if ran else 0
+        self.unreached = not ran
         if interval_us is not None and interval_us != self.interval_us:
             self.interval_us = interval_us
+            interval_changed = True
+        if interval_changed:
             self.pending_restart = True
         if self.ticks > 1:
             self.rotation = self.rotation % (self.n_tau - 1) + 1
@@ -174,8 +185,6 @@ class AllanEstimator:
 
         levels_due = [k for k in range(self.n_tau) if due(k, self.epoch_count)]
         valid = ran and (valid_bits & 0x7) == 0x7
-        if not ran:
-            self.missed += 1
         for k in levels_due:
             self.levels[k].add((x_ag, x_bg, x_ab), valid)
         if ran:
