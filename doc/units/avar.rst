@@ -242,7 +242,10 @@ cover different levels:
 
 - ``make unit-avar`` (CI) checks every finalize of levels 0 to 4 against the
   float64 model, at 10 us with 2 ns of white PM and at 1 s with aging (150
-  epochs each), the invalid epoch, the theory case and the budget run.
+  epochs each), the invalid epoch, the theory case and the budget run. A
+  short run of restarts on the interval in force and of unreached epochs
+  checks every level's results and both counters against the model after
+  every tick.
 - ``make unit-avar VARIANTS=long`` (by hand) runs each case twelve times
   longer and checks levels 0 to 8. Its last run passed, with every result
   within 1.2e-7 of the model and every theory estimate inside its interval.

@@ -33,7 +33,8 @@ class StatBench:
         await reset(dut.clk, dut.rst)
         await FallingEdge(dut.clk)
 
-    async def epoch(self, phases_fine, validity, dac_prev=None, interval_changed=False):
+    async def epoch(self, phases_fine, validity, dac_prev=None, interval_changed=False,
+                    run=True):
         dut = self.dut
         dut.pm_x_ag.value = phases_fine[0] & MASK64
         dut.pm_x_bg.value = phases_fine[1] & MASK64
@@ -48,6 +49,8 @@ class StatBench:
         dut.interval_changed.value = 0
         await ClockCycles(dut.clk, PROGRAM_DELAY)
         await FallingEdge(dut.clk)
+        if not run:
+            return None
         dut.program_start.value = 1
         started = get_sim_time("ps")
         await FallingEdge(dut.clk)

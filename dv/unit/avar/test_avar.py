@@ -7,7 +7,7 @@ from avar_bench import (LS_DUE, LS_FLOOR, LS_INTERVAL, LS_SCRATCH, LS_STATE, LS_
                         LS_VALID, R_BUILD, R_CONTROL, R_DUE, R_FLOOR, R_INVALID,
                         R_MISSED, R_RESULTS, R_STATUS, W_COMMIT, W_LAG1, W_LAG2, W_NEW,
                         W_PAIRS, W_RESULT, AvarBench, level_word)
-from testbench import start_watchdog
+from testbench import reset, start_watchdog
 
 
 async def level_update(bench, k, rng, full=True):
@@ -210,3 +210,40 @@ async def reset_in_traffic(dut):
     for k in range(bench.levels):
         for word in range(W_PAIRS + 1):
             await bench.ls_read(level_word(k, word))
+
+
+@cocotb.test()
+async def missed_epoch_at_every_closing_tick(dut):
+    """An epoch left open counts as missed at a plain tick and at both restart ticks."""
+    start_watchdog(dut.clk, 100000)
+    bench = AvarBench(dut)
+    rng = random.Random(17)
+    await bench.start()
+    failures = []
+    for closing in ("plain", "interval change", "host restart"):
+        await reset(dut.clk, dut.rst)
+        bench.model.reset()
+        await FallingEdge(dut.clk)
+
+        # two whole epochs, then one that the program never reaches
+        for _ in range(2):
+            await bench.tick()
+            await bench.reg(R_MISSED)
+            await bench.ls_write(LS_VALID, 7)
+            for k in range(bench.levels):
+                if bench.model.due >> k & 1:
+                    await level_update(bench, k, rng)
+        await bench.tick()
+
+        if closing == "host restart":
+            await bench.reg(R_CONTROL, 1)
+        await bench.tick(interval_changed=closing == "interval change")
+        counts = (bench.model.invalid_count, bench.model.missed_count)
+        assert counts == (2, 1), f"{closing}: model counts {counts}"
+        try:
+            await bench.reg(R_STATUS)
+            await bench.reg(R_INVALID)
+            await bench.reg(R_MISSED)
+        except AssertionError as error:
+            failures.append(f"{closing}: {error}")
+    assert not failures, "\n".join(failures)

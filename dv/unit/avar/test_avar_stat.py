@@ -3,9 +3,10 @@ import os
 import cocotb
 import numpy as np
 
+from allan import HAT, SERIES, AllanEstimator
 from avar_math import (FINE_PER_NS, AllanReference, aging, avar_rw_fm, avar_white_fm,
                        confidence, edf, f32, random_walk_fm, to_fine, white_fm, white_pm)
-from stat_bench import StatBench
+from stat_bench import WINDOW_AVAR, StatBench
 from testbench import start_watchdog
 
 MIN_PAIRS = 32
@@ -154,3 +155,50 @@ async def theory_white_and_random_walk_fm(dut):
             assert low <= theory <= high, f"level {level} {noise} outside its interval"
             checked += 1
     assert checked >= (10 if EPOCH_SCALE == 1 else 18)
+
+
+@cocotb.test()
+async def restarts_and_unreached_epochs(dut):
+    """Restarts on the interval in force and unreached epochs, against the Allan model."""
+    # tick: (interval_changed, program runs, host restart after the run)
+    plan = {6: (True, True, False), 10: (False, False, False), 12: (False, False, False),
+            13: (True, True, False), 14: (False, False, True)}
+    ticks = 18
+    start_watchdog(dut.clk, ticks * 3500 + 10000)
+    bench = StatBench(dut, 10)
+    await bench.start()
+    rng = np.random.default_rng(505)
+    phases = rng.normal(0.0, 2.0, (ticks + 1, 3))
+    model = AllanEstimator(bench.levels, 10, floor=FLOOR)
+    failures = []
+    for tick in range(1, ticks + 1):
+        pulse, run, host_restart = plan.get(tick, (False, True, False))
+        fine = to_fine(phases[tick])
+        model.epoch(*fine, 7, interval_us=10, ran=run, interval_changed=pulse)
+        await bench.epoch(fine, 7, interval_changed=pulse, run=run)
+        if host_restart:
+            await bench.reg(WINDOW_AVAR, 0x000, 1)
+            model.restart()
+
+        # COMPARE
+        found = []
+        rotation = await bench.rotation()
+        if rotation != model.rotation:
+            found.append(f"rotation {rotation}, model {model.rotation}")
+        counts = (await bench.reg(WINDOW_AVAR, 0x010), await bench.reg(WINDOW_AVAR, 0x014))
+        if counts != (model.invalid, model.missed):
+            found.append(f"INVALID_EPOCHS and MISSED_EPOCHS {counts}, model "
+                         f"{(model.invalid, model.missed)}")
+        for level in range(bench.levels):
+            values, pairs = await bench.results(level)
+            expected = model.results[level]
+            if pairs != expected["N"]:
+                found.append(f"level {level} N {pairs}, model {expected['N']}")
+            elif any(relative(got, expected[name]) > 1e-6
+                     for got, name in zip(values, SERIES + HAT)):
+                found.append(f"level {level} results {values}, model "
+                             f"{[expected[name] for name in SERIES + HAT]}")
+        if found:
+            failures.append(f"tick {tick}: " + "; ".join(found))
+    assert (model.invalid, model.missed) == (4, 3), "the plan left no unreached epoch"
+    assert not failures, "\n".join(failures)
