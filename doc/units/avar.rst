@@ -66,8 +66,10 @@ at the tick that ends it, never before.
 The program writes the ring of every due level in every epoch, valid or not.
 A level still open at the next tick, because the program skipped the epoch
 or did not reach it, is closed by the unit with an invalid sample, so the
-ring keeps its spacing. The missed-epoch counter counts the ticks at which
-that happened.
+ring keeps its spacing. MISSED_EPOCHS counts the ticks at which any due level
+was still open. A restart tick counts as well, although the restart clears
+the ring instead of closing the level. The first tick after reset finds no
+level due and does not count.
 
 Sums of squares
 ---------------
@@ -240,7 +242,10 @@ cover different levels:
 
 - ``make unit-avar`` (CI) checks every finalize of levels 0 to 4 against the
   float64 model, at 10 us with 2 ns of white PM and at 1 s with aging (150
-  epochs each), the invalid epoch, the theory case and the budget run.
+  epochs each), the invalid epoch, the theory case and the budget run. A
+  short run of restarts on the interval in force and of unreached epochs
+  checks every level's results and both counters against the model after
+  every tick.
 - ``make unit-avar VARIANTS=long`` (by hand) runs each case twelve times
   longer and checks levels 0 to 8. Its last run passed, with every result
   within 1.2e-7 of the model and every theory estimate inside its interval.
