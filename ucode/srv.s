@@ -58,6 +58,7 @@
         .reg    prop, r24
         .reg    updated, r25
         .reg    code, r26
+        .reg    skip, r27               ; epochs to skip, as the last run left it
 
 ; SERVO
 servo:
@@ -66,7 +67,7 @@ servo:
         ld      integ, ST_F
         ld      dprev, ST_D_PREV
         ld      gain, LS_SRV_EFC_GAIN
-        nop     1
+        ld      skip, ST_ACQ_WAIT
         shr     r9, loop, 16
         andi    r10, slewing, 2         ; interval moved at this tick
         andi    tc, loop, 0xF
@@ -82,14 +83,14 @@ servo_ready:
         andi    fit, fit, 0xF
         call    cache_interval
         call    cache_gain
+        addi    r9, skip, -1
+        addi    r8, r36, -MODE_HOLDOVER
         mov     integ_old, integ
+        max     r9, r9, r0
         li      prop, 0
         li      updated, 0
-        li      r8, MODE_HOLDOVER
-        nop     2
-        sub     r8, r36, r8
+        st      r9, ST_ACQ_WAIT         ; counts down in every mode
         beqz    r36, track
-        nop     1
         beqz    r8, holdover
         call    acquire
         br      actuate
@@ -339,10 +340,11 @@ cache_bound_new:
 ; ACQUISITION
 ; A lagging ToD (e < 0) is stepped forward by -e. A leading one is slewed
 ; back by R = min(e, 2^27) 12 2^32 units of 2^-48/12 ns, split into n
-; cycles of the bound b and a remainder. After a request the next epoch is
-; skipped, because its pulse was measured before the correction.
+; cycles of the bound b and a remainder. A request blocks the next two
+; epochs of any mode, because the pulse of the first was measured before the
+; correction.
 acquire:
-        ld      r8, ST_ACQ_WAIT
+        bnez    skip, acquire_done
         ld      r9, LS_SRV_ACQ_THRESHOLD
         andi    r10, r35, VALID_E
         neg     r11, r37
@@ -350,12 +352,6 @@ acquire:
         max     r12, r37, r11           ; |e|
         nop     2
         sub     r12, r9, r12
-        beqz    r8, acquire_ready
-        addi    r8, r8, -1
-        nop     2
-        st      r8, ST_ACQ_WAIT
-        ret
-acquire_ready:
         beqz    r10, acquire_done
         bnez    slewing, acquire_done
         bgez    r12, acquire_done       ; within the threshold
