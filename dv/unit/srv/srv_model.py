@@ -27,7 +27,8 @@ class ServoModel:
         self.dac_prev = dac_base
         self.fit_values = []
         self.slope = 0.0  # fraction per us
-        self.acq_wait = 0
+        self.epochs = 0  # enabled epochs, of any mode
+        self.last_request = None  # epoch of the last acquisition request
         self.limited = False
         self.updated = False  # the last epoch updated the integrator from e_T
 
@@ -38,10 +39,12 @@ class ServoModel:
         self.interval_us = interval_us
 
     def epoch(self, mode, e_t=None, residual=None, slewing=False, next_interval_us=None):
-        """One epoch. e_t and residual are in fine units (None when invalid), and
-        next_interval_us is the interval over which this epoch's rate and code
-        apply (the one in force when None).
+        """One epoch with the servo enabled. e_t and residual are in fine units
+        (None when invalid), and next_interval_us is the interval over which
+        this epoch's rate and code apply (the one in force when None). An epoch
+        with ENABLE clear leaves the state as it is, so it is not run here.
         Returns (rate, dac, step, slew) with step in fine units and slew as (n, rem)."""
+        self.epochs += 1
         step = slew = None
         next_us = self.interval_us if next_interval_us is None else next_interval_us
         interval_ns = next_us * 1000.0
@@ -90,12 +93,12 @@ class ServoModel:
             self.fit_values = []
 
     def acquire(self, residual, slewing):
-        if self.acq_wait:
-            self.acq_wait -= 1
+        # no request in the last two epochs, whatever their mode
+        if self.last_request is not None and self.epochs - self.last_request <= 2:
             return None, None
         if residual is None or slewing or abs(residual) <= self.threshold:
             return None, None
-        self.acq_wait = 2
+        self.last_request = self.epochs
         if residual < 0:
             return -residual, None
         total = min(residual, SLEW_MAX_FINE) * 12 * 2**32

@@ -402,6 +402,120 @@ async def test_acquisition(dut):
         assert abs(loop.errors_rtl[-1] - loop.errors_ref[-1]) < 0.01
 
 
+# Epoch kinds of a request plan: acquisition, tracking, holdover, and an
+# acquisition epoch with ENABLE clear.
+PLAN_MODES = {"a": ACQUIRE, "t": TRACK, "h": HOLDOVER, "d": ACQUIRE}
+
+
+def acquisition_only_requests(plan, residuals):
+    """Epochs that would request if the two skipped epochs were counted in
+    acquisition alone, to show that a plan tells the two countings apart."""
+    threshold = ServoModel().threshold
+    requests, wait = [], 0
+    for index, (kind, residual) in enumerate(zip(plan, residuals)):
+        if kind != "a":
+            continue
+        if wait:
+            wait -= 1
+        elif residual is not None and abs(residual) > threshold:
+            requests.append(index)
+            wait = 2
+    return requests
+
+
+async def run_request_plan(bench, name, plan, residuals):
+    """Runs a plan of epochs with the given residuals (fine units, None for no
+    pulse). Returns the epochs that request in the design and in the unit
+    model, and the epochs where the two differ."""
+    await bench.restart()
+    await configure(bench, tc_log2=4)
+    model = ServoModel(tc_log2=4, fit_log2=5)
+    enabled = True
+    design, reference, wrong = [], [], []
+    for index, (kind, residual) in enumerate(zip(plan, residuals)):
+        mode = PLAN_MODES[kind]
+        if enabled != (kind != "d"):
+            enabled = kind != "d"
+            await bench.write(WINDOW_SRV, REG_CTRL, int(enabled))
+        valid = mode != HOLDOVER and residual is not None
+        value = residual if valid else 0
+        words = {
+            stat_bench.LS_PM_VALID: PM_ALL_VALID if valid else 0,
+            stat_bench.LS_PM_X_AG: value,
+            stat_bench.LS_PM_X_AB: 0,
+            stat_bench.LS_PM_X_BG: 0,
+            stat_bench.LS_PM_E_T: value,
+            stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
+            stat_bench.LS_GREF_RESIDUAL: value,
+            stat_bench.LS_GREF_OFFSET: value,
+        }
+        steps, slews = len(bench.steps), len(bench.slews)
+        await bench.epoch(words)
+        made = [("step", amount) for amount in bench.steps[steps:]]
+        made += [("slew", count, rem, negative) for count, rem, negative in bench.slews[slews:]]
+
+        # with ENABLE clear the model is not run, and no request is made
+        expected = []
+        if enabled:
+            _, _, step, slew = model.epoch(mode, value if valid else None,
+                                           value if valid else None, False)
+            if step is not None:
+                expected.append(("step", step))
+            if slew is not None:
+                expected.append(("slew", *slew, 1))
+        if made:
+            design.append(index)
+        if expected:
+            reference.append(index)
+        if made != expected:
+            wrong.append(f"{name} epoch {index} ({kind}): design "
+                         f"{made or 'no request'}, model {expected or 'no request'}")
+    return design, reference, wrong
+
+
+@cocotb.test()
+async def test_acquisition_skip(dut):
+    """The two epochs skipped after an acquisition request are counted in
+    enabled epochs of any mode, and not while ENABLE is clear."""
+    bench = await make_bench(dut, cycles=4_000_000)
+    lag = -39 * 65536
+
+    # a request in the last acquisition epoch, then 0 to 3 epochs out of it
+    plans = ["aaaaaaaa"] + [f"aaaa{kind * count}aaaa" for kind in "th" for count in (1, 2, 3)]
+    # a request one epoch before leaving
+    plans += [f"aa{kind * count}aaaa" for kind in "th" for count in (1, 2)]
+    # disabled epochs in between
+    plans += ["aaaadtaaaa", "aaaaddaaaa", "aaaatdaaaa", "aaaadhtaaa"]
+    cases = [(plan, [lag] * len(plan)) for plan in plans]
+
+    # random modes, residuals of 0.2 to 80 ns either way and missing pulses
+    rng = np.random.default_rng(29)
+    count = 240
+    plan = "".join(rng.choice(list("athd"), size=count, p=[0.45, 0.25, 0.15, 0.15]))
+    magnitude = np.exp(rng.uniform(np.log(0.2), np.log(80.0), size=count))
+    sign = rng.choice([-1, 1], size=count)
+    pulse = rng.random(count) >= 0.1
+    cases.append((plan, [int(round(s * m * 65536)) if p else None
+                         for s, m, p in zip(sign, magnitude, pulse)]))
+
+    wrong = []
+    for plan, residuals in cases:
+        name = plan if len(plan) <= 16 else f"random plan of {len(plan)} epochs"
+        design, reference, mismatches = await run_request_plan(bench, name, plan, residuals)
+        if len(plan) <= 16:
+            dut._log.info("%s: requests in epochs %s, model %s", name, design, reference)
+        else:
+            dut._log.info("%s: %d requests, model %d, %d epochs differ", name, len(design),
+                          len(reference), len(mismatches))
+        if "t" in plan or "h" in plan:
+            assert reference != acquisition_only_requests(plan, residuals), (
+                f"{name} does not tell counting in every mode from counting in acquisition")
+        wrong += mismatches
+    for line in wrong[:6]:
+        dut._log.info("%s", line)
+    assert not wrong, f"{len(wrong)} epochs differ from the model, first {wrong[0]}"
+
+
 @cocotb.test()
 async def test_slew_end_before_run(dut):
     """A slew that ends between the tick and the program run holds the loop."""
