@@ -299,17 +299,6 @@ time or in the records, and what it does about it.
   variances in, and a member is then dropped once and re-estimated
   (``dv/unit/ens/ens_program.py`` with 100 epochs at 10 us before the
   change).
-- The servo program counts the two epochs that it skips after an
-  acquisition request only in epochs of acquisition, while the servo notes
-  count them in epochs of any mode, as the float64 model does. When the
-  reference leaves acquisition within two epochs of a request and returns
-  to it later, the program skips up to two more acquisition epochs before
-  its next request, so that correction comes up to two epochs late. This
-  was found by reading the program and seen in one run of the unit
-  testbench (a request, two tracking epochs, then two acquisition epochs
-  with no request). The unit model of ``make unit-srv`` counts as the
-  program does, and no test checks it. The next request still corrects
-  the whole residual.
 - The aging fit takes F in steps of 2^-56, so the rounding alone can move
   its slope by up to 3 x 2^-56 / (N I) per second (I in seconds). At a 10
   us interval and N = 64 this is 6.5e-14 per second. The host relies on
