@@ -1,7 +1,7 @@
 # The whole block on a 10 us epoch, in both builds. make test runs the short
-# cases of test_loop.py and test_held.py (tens of epochs). The cases of 300
-# and 500 epochs are in test_loop_long.py and run on the small build with
-# make top-loop VARIANTS=long.
+# cases of test_loop.py, test_held.py and test_acquire.py (tens of epochs).
+# The cases of 300 and 500 epochs are in test_loop_long.py and run on the
+# small build with make top-loop VARIANTS=long.
 include dv/top/top.mk
 
 ifeq ($(VARIANT),long)
@@ -12,6 +12,6 @@ endif
 
 # The servo case across an interval change adds a few minutes to each build.
 ifneq ($(VARIANT),long)
-TEST_MODULE := test_loop,test_held
+TEST_MODULE := test_loop,test_held,test_acquire
 TIMEOUT     := 1800
 endif
