@@ -34,3 +34,7 @@ public_flat_rw -module "skd_gref" -var "s_ls_wr"
 public_flat_rw -module "skd_gref" -var "s_ls_addr"
 public_flat_rw -module "skd_gref" -var "s_ls_wdata"
 public_flat_rd -module "skd_gref" -var "s_ls_rdata"
+
+// HOLDOVER STATE
+public_flat_rw -module "skd_gref_decide" -var "hold_extra_reg"
+public_flat_rw -module "skd_gref_decide" -var "hold_epochs_reg"

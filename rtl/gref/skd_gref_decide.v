@@ -314,7 +314,7 @@ module skd_gref_decide (
   wire        epoch_valid = found_reg & corr_found_reg & (acquiring | gate_ok);
   wire        good_done = ({1'b0, good_reg} + 9'd1) >= {1'b0, lock_count};
   wire        bad_done = ({1'b0, bad_reg} + 9'd1) >= {1'b0, hold_count};
-  wire [47:0] hold_grown = (hold_sum[47:46] != 2'b00) ? hold_extra_reg : hold_sum;
+  wire [47:0] hold_grown = (hold_extra_reg[47:46] != 2'b00) ? hold_extra_reg : hold_sum;
 
   reg  [ 1:0] mode_next;
   reg  [ 7:0] good_next;

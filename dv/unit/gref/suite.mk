@@ -1,5 +1,5 @@
 TOPLEVEL := skd_gref
-# The eight cases run in one simulation of about six minutes on an idle
+# The nine cases run in one simulation of about six minutes on an idle
 # machine. The wall-clock limit leaves room for a machine at four times its
 # cores, where one run reached 1,200 s.
 TIMEOUT  := 2400

@@ -21,7 +21,9 @@ REG_LATENCY, REG_COUNTS = 0x020, 0x024
 COUNTER_NAMES = ["early", "duplicate", "missing", "no_corr", "outlier", "stale", "full", "lost"]
 REG_COUNTER_BASE = 0x030
 LS_STATUS, LS_OFFSET, LS_RESIDUAL, LS_PREDICTED, LS_INNOVATION = 0x040, 0x041, 0x042, 0x043, 0x044
+LS_HOLD_EXTRA = 0x045
 LS_COUNTER_BASE = 0x048
+HOLD_EXTRA_LIMIT = 1 << 46
 
 
 def to_time(fine):
@@ -221,8 +223,8 @@ class GrefModel:
             else:
                 self.good = 0
         elif self.mode == MODE_HOLDOVER:
-            grown = self.hold_extra + cfg.growth
-            self.hold_extra = self.hold_extra if grown >> 46 else grown
+            if self.hold_extra < HOLD_EXTRA_LIMIT:
+                self.hold_extra += cfg.growth
             self.hold_epochs = min(self.hold_epochs + 1, 0xFFFF)
             if valid:
                 if self.good + 1 >= cfg.lock:
@@ -314,13 +316,16 @@ class GrefBench:
             await FallingEdge(dut.clk)
 
     # STIMULUS
-    def pulse(self, time_fine, latency=None, delay=None):
+    def pulse(self, time_fine, latency=None, delay=None, reported=None):
+        # A record can report a time other than that of its pulse, as a
+        # receiver does whose time the time of day has drifted away from.
         latency = random.randrange(1000, 400000) if latency is None else latency
         edge = self.cycle_of_time(time_fine + latency)
         fine = self.tod3(edge) // 3 - latency - time_fine
         arrival = edge + 3 + (random.randrange(60, 150) if delay is None else delay)
         self.records.setdefault(arrival, []).append(
-            ((self.coarse_start + edge) & MASK32, fine, latency, time_fine))
+            ((self.coarse_start + edge) & MASK32, fine, latency,
+             time_fine if reported is None else reported))
         return arrival
 
     def reg(self, cycle, write, addr, data=0):
@@ -604,7 +609,7 @@ async def tracking_cases(dut):
     for index in range(12):
         await good_epoch(f"return {index}", offset=drift if m.mode != MODE_TRACK else phase, predict=drift)
         drift = phase if m.mode == MODE_ACQUIRE else drift
-        extra = await bench.read_ls(0x045)
+        extra = await bench.read_ls(LS_HOLD_EXTRA)
         assert extra == m.hold_extra, f"holdover widening {extra}, expected {m.hold_extra}"
     assert m.mode == MODE_TRACK
     assert sum(1 for _, kind in bench.events if kind == "lock") == 2
@@ -762,7 +767,7 @@ async def force_acquire(dut):
     await bench.write_reg(REG_CTRL, 1)
     await bench.run_epoch([], "forced from holdover")
     assert m.mode == MODE_ACQUIRE and m.hold_extra == 0
-    extra = await bench.read_ls(0x045)
+    extra = await bench.read_ls(LS_HOLD_EXTRA)
     assert extra == 0, f"holdover widening {extra} after a forced acquisition"
     await lock(bench, phase, epochs=2)
 
@@ -817,3 +822,82 @@ async def queue_overflow(dut):
     assert m.counters["lost"] == 5 and m.counters["early"] >= 7
     value, _ = await bench.read_reg(REG_COUNTER_BASE + 28)
     assert value == 5, f"LOST {value}"
+
+
+async def enter_holdover(bench, extra, epochs):
+    """One missing pulse in tracking with H = 1, then the widening and the
+    holdover count of a holdover already that long."""
+    m = bench.model
+    await bench.run_epoch([], "outage")
+    assert m.mode == MODE_HOLDOVER
+    # Testbench action, not a feature of the unit: the widening needs some
+    # 16,000 epochs at the largest GROWTH to reach its limit, so the state of
+    # a long holdover is written into the decision's registers and into the
+    # bench model. Each widening written is a sum of GROWTH values that the
+    # holdover count written with it allows.
+    bench.dut.u_decide.hold_extra_reg.value = extra
+    bench.dut.u_decide.hold_epochs_reg.value = epochs
+    m.hold_extra, m.hold_epochs = extra, epochs
+    value = await bench.read_ls(LS_HOLD_EXTRA)
+    assert value == extra, f"holdover widening {value} after the write, expected {extra}"
+
+
+async def widening_epoch(bench, gate_sign, outside, label):
+    """A record just outside the window and one on its edge, the candidate,
+    whose innovation lies on the gate's edge or one fine unit beyond it."""
+    m = bench.model
+    cfg = m.active
+    extra = m.hold_extra
+    reach = cfg.window + extra
+    grid = bench.next_grid
+    bench.pulse(grid + 20 * FINE_PER_NS, delay=40, reported=grid + reach + 1)
+    bench.pulse(grid + 400 * FINE_PER_NS, delay=40, reported=grid - reach)
+    correction = saw()
+    innovation = gate_sign * (cfg.gate + extra + int(outside))
+    predicted = -reach + correction - innovation
+    early = m.counters["early"]
+    decision = await bench.run_epoch([("corr", correction, -200), ("predict", predicted)],
+                                     f"{label}, widening {extra}")
+    assert m.counters["early"] == early + 1
+    assert decision["status"] >> 5 & 1 == int(not outside)
+    value = await bench.read_ls(LS_HOLD_EXTRA)
+    assert value == m.hold_extra, f"{label}: holdover widening {value}, expected {m.hold_extra}"
+
+
+@cocotb.test()
+async def holdover_widening_limit(dut):
+    """The widening grows while below 2^46 and is held from there, at the largest GROWTH."""
+    start_watchdog(dut.clk, 150000)
+    random.seed(18)
+    # With grid times half a second past a whole second, a record about a
+    # second off the grid either way still has seconds within one of the
+    # grid's.
+    bench = await open_bench(dut, tod_start_ns=5_499_950_000)
+    m = bench.model
+    growth = MASK32
+    await bench.write_reg(REG_COUNTS, (2 << 8) | 1)
+    await bench.write_reg(REG_GROWTH, growth)
+    phase = 30 * FINE_PER_NS
+    await bench.run_epoch([], "apply")
+    await lock(bench, phase)
+
+    # UP TO THE LARGEST WIDENING
+    await enter_holdover(bench, HOLD_EXTRA_LIMIT - 1 - 2 * growth, 0xFFFE)
+    await widening_epoch(bench, -1, False, "below the limit")
+    assert m.hold_extra == HOLD_EXTRA_LIMIT - growth - 1
+    await widening_epoch(bench, 1, True, "to one below the limit")
+    assert m.hold_extra == HOLD_EXTRA_LIMIT - 1
+    await widening_epoch(bench, 1, False, "across the limit")
+    assert m.hold_extra == HOLD_EXTRA_LIMIT + growth - 1
+    await widening_epoch(bench, -1, True, "held above the limit")
+    assert m.hold_extra == HOLD_EXTRA_LIMIT + growth - 1 and m.hold_epochs == 0xFFFF
+
+    # EXACTLY AT THE LIMIT
+    await bench.write_reg(REG_CTRL, 1)
+    await bench.run_epoch([], "forced acquisition")
+    await lock(bench, phase)
+    await enter_holdover(bench, HOLD_EXTRA_LIMIT - growth, 20000)
+    await widening_epoch(bench, 1, False, "onto the limit")
+    assert m.hold_extra == HOLD_EXTRA_LIMIT
+    await widening_epoch(bench, -1, True, "held at the limit")
+    assert m.hold_extra == HOLD_EXTRA_LIMIT and m.mode == MODE_HOLDOVER
