@@ -124,9 +124,10 @@ acquisition valid and lock_ok                 good + 1; at G tracking, lock_even
 acquisition otherwise                         good = 0
 tracking    valid                             bad = 0
 tracking    invalid                           bad + 1; at H holdover, X = GROWTH,
+                                              holdover epochs = 0,
                                               ``holdover_event``
 holdover    any                               X += GROWTH (held once X >= 2^46),
-                                              holdover epochs + 1
+                                              holdover epochs + 1, up to 0xFFFF
 holdover    valid                             good + 1; at G acquisition, X = 0
 holdover    invalid                           good = 0
 =========== ================================= ==================================

@@ -3,6 +3,7 @@ ACQUISITION = 1
 HOLDOVER = 2
 
 HOLD_EXTRA_LIMIT = 1 << 46
+HOLDOVER_EPOCHS_MAX = 0xFFFF
 
 
 class GnssReference:
@@ -86,11 +87,12 @@ class GnssReference:
                 if self.bad >= self.hold:
                     self._enter(HOLDOVER)
                     self.extra = self.growth
+                    self.holdover_epochs = 0
                     self.events.append("holdover")
         else:
             if self.extra < HOLD_EXTRA_LIMIT:
                 self.extra += self.growth
-            self.holdover_epochs += 1
+            self.holdover_epochs = min(self.holdover_epochs + 1, HOLDOVER_EPOCHS_MAX)
             if valid:
                 self.good += 1
                 if self.good >= self.lock:
