@@ -13,13 +13,16 @@ def interval_valid(interval_us):
 class TimeOfDay:
     """Time of day of the block in units of u, as a function of the cycle.
 
-    T is held as pieces of constant increment. Rates, slews and steps are
-    placed on the cycles where the specification says they act, so T(n) is
-    exact and the port value is its fine count rounded down."""
+    The rate part and the slew term of INC(n) are kept apart, each as the
+    cycles where it changes, so a rate taken during a slew keeps the slew.
+    T is rebuilt from them and the steps as pieces of constant increment,
+    so T(n) is exact and the port value is its fine count rounded down."""
 
     def __init__(self, interval_us=10):
+        self.rates = {0: P_U}                # first cycle: P (1 + r 2^-48)
+        self.slews = {0: 0}                  # first cycle: slew term s
+        self.jumps = {}                      # cycle: step amount in u
         self.pieces = [(0, 0, P_U)]          # (first cycle, T there, increment)
-        self.jumps = []                      # (cycle, amount in u)
         self.interval_us = interval_us
         self.rate = 0
         self.ticks = []
@@ -35,46 +38,55 @@ class TimeOfDay:
                 first, value, increment = piece
             else:
                 break
-        result = value + (cycle - first) * increment
-        return result + sum(amount for at, amount in self.jumps if first < at <= cycle)
+        return value + (cycle - first) * increment
 
     def fine(self, cycle):
         return self.t_u(cycle) // U_PER_FINE
 
-    def _set_increment(self, cycle, increment):
-        base = self.t_u(cycle)
-        self.pieces = [piece for piece in self.pieces if piece[0] < cycle]
-        self.pieces.append((cycle, base, increment))
+    def _rebuild(self, since):
+        # The pieces before the first changed cycle stand.
+        pieces = [piece for piece in self.pieces if piece[0] < since]
+        rate = self.rates[max(first for first in self.rates if first < since)]
+        slew = self.slews[max(first for first in self.slews if first < since)]
+        changes = set(self.rates) | set(self.slews) | set(self.jumps)
+        for cycle in sorted(first for first in changes if first >= since):
+            first, base, increment = pieces[-1]
+            value = base + (cycle - first) * increment + self.jumps.get(cycle, 0)
+            rate = self.rates.get(cycle, rate)
+            slew = self.slews.get(cycle, slew)
+            pieces.append((cycle, value, rate + slew))
+        self.pieces = pieces
+
+    @staticmethod
+    def _replace_from(changes, cycle):
+        for first in [first for first in changes if first >= cycle]:
+            del changes[first]
 
     # ACTUATION
     def set_rate(self, tick_cycle, rate):
         # INC(n) changes from n = C + 31, so T(C + 32) is the first value moved.
         self.rate = rate
-        self._set_increment(tick_cycle + 31, self._increment(rate))
+        self._replace_from(self.rates, tick_cycle + 31)
+        self.rates[tick_cycle + 31] = self._increment(rate)
+        self._rebuild(tick_cycle + 31)
 
     def slew(self, tick_cycle, negative, count, remainder, bound):
+        # A newer slew replaces the rest of a running one. Only the slew term
+        # changes, so a rate taken later adds to it.
         sign = -1 if negative else 1
-        base = self._increment(self.rate)
         start = tick_cycle + 31
-        self._set_increment(start, base + sign * bound)
-        self._set_increment(start + count, base + sign * remainder)
-        self._set_increment(start + count + 1, base)
+        self._replace_from(self.slews, start)
+        self.slews[start] = sign * bound
+        self.slews[start + count] = sign * remainder
+        self.slews[start + count + 1] = 0
+        self._rebuild(start)
 
     def step(self, tick_cycle, seconds, intervals, remainder_fine):
         amount = (seconds * FINE_PER_S + intervals * self.interval_us * 1000 * 65536
                   + remainder_fine) * U_PER_FINE
-        self._jump(tick_cycle + 7, amount)
-
-    def _jump(self, cycle, amount):
-        base = self.t_u(cycle) + amount
-        # The increment in force at the jump, not that of a later rate or
-        # slew piece.
-        increment = [piece for piece in self.pieces if piece[0] <= cycle][-1][2]
-        later = [piece for piece in self.pieces if piece[0] > cycle]
-        self.pieces = [piece for piece in self.pieces if piece[0] < cycle]
-        self.pieces.append((cycle, base, increment))
-        for first, value, inc in later:
-            self.pieces.append((first, value + amount, inc))
+        cycle = tick_cycle + 7
+        self.jumps[cycle] = self.jumps.get(cycle, 0) + amount
+        self._rebuild(cycle)
 
     # GRID
     def tick_cycles(self, grid_times_fine, start=0):

@@ -5,6 +5,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from testbench import start_clock, start_watchdog
+from tod import TimeOfDay
 from tod_model import (BOUND_CAP, NS_PER_SEC, P_FINE, TodModel, fine_to_port, port_to_fine)
 
 # REGISTER OFFSETS
@@ -461,6 +462,41 @@ async def slews(dut):
     bench.check(fields=("time", "tick", "grid", "slewing"))
     assert len(bench.events["config_error"]) == 3
     assert sum(row["slewing"] for row in bench.rows) > 4000
+
+
+@cocotb.test()
+async def rate_taken_in_slew(dut):
+    """A rate taken while a slew runs and one after it, against the time-of-day reference model."""
+    bench = await make_bench(dut, 40000)
+    tod = TimeOfDay()
+    ticks = [INTERVAL_FINE]
+    await bench.set_bound(BOUND_CAP)
+    assert await bench.wait_tick() == tod.tick_cycles(ticks)[0]
+
+    # SLEW TAKEN AT THE SECOND TICK
+    remainder = 987_654_321
+    ack = await bench.host_slew(8000, remainder, False)
+    ticks.append(2 * INTERVAL_FINE)
+    tick = tod.tick_cycles(ticks[-1:], start=bench.cycle)[0]
+    assert ack + 8 <= tick
+    tod.slew(tick, False, 8000, remainder, BOUND_CAP)
+    assert await bench.wait_tick() == tick
+
+    # RATES AT THE NEXT TWO TICKS, THE FIRST WHILE THE SLEW RUNS
+    for rate in (-(2**30) + 12345, 2**31 - 1):
+        await bench.set_rate(rate)
+        ticks.append(ticks[-1] + INTERVAL_FINE)
+        tick = tod.tick_cycles(ticks[-1:], start=bench.cycle)[0]
+        assert bench.cycle + 6 <= tick
+        tod.set_rate(tick, rate)
+        assert await bench.wait_tick() == tick
+    await bench.wait_cycles(200)
+
+    assert [n for n, row in enumerate(bench.rows) if row["tick"]] == tod.tick_cycles(ticks)
+    for n, row in enumerate(bench.rows):
+        assert port_to_fine(row["time"]) == tod.fine(n), (
+            f"cycle {n}: time {port_to_fine(row['time'])}, model {tod.fine(n)} "
+            f"({port_to_fine(row['time']) - tod.fine(n):+d} fine units)")
 
 
 PERIOD_NS = 1000
