@@ -120,6 +120,12 @@ these items stand until they are:
   counted in QUEUE_FULL.
 - An exchange still in the engine when its port is disabled is published
   if the port is enabled again within about 20 cycles.
+- A calibration sample formed while CAL is set, whose range or gate result
+  comes back after the host has cleared CAL with ENABLE still set, is
+  dropped without a CAL_REJECT count, where the float64 model checks and
+  counts it in the cycle it is formed. The time-transfer notes do not say
+  which is meant, and no test clears CAL with a sample in flight (found by
+  reading ``skd_twt_cal``). SAMPLES counts it in both.
 
 Layout and timing
 -----------------
@@ -303,3 +309,15 @@ time or in the records, and what it does about it.
   its slope by up to 3 x 2^-56 / (N I) per second (I in seconds). At a 10
   us interval and N = 64 this is 6.5e-14 per second. The host relies on
   the fitted slope only at long intervals.
+- With DROP_EPOCHS 0 a member that the ensemble program drops is stored
+  with a drop count of 0, which the unit takes as active. When both members
+  are dropped in one epoch, the weight-sum check compares the sum 0 with
+  2^30 and fails (STATUS bit 16, WEIGHT_ERRORS, and the checker assertion
+  on the weight sum), and with one dropped STATUS bits 7:0 never show the
+  drop. Seen in a probe of the unit on the simulator of record, not in a
+  suite. The host writes DROP_EPOCHS of 1 or more.
+- FLOOR is taken as its 32-bit pattern widened with zeros and compared with
+  each hat result as a signed 64-bit word, so a FLOOR with bit 31 set (a
+  negative binary32) is above every result and replaces all three. The
+  Allan notes give FLOOR no range (found by reading the program). The host
+  writes a positive FLOOR.

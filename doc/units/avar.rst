@@ -240,8 +240,9 @@ Test coverage of the taus
 Level k has its 32nd pair after 48 x 2^(k-3) epochs (k >= 3), so the runs
 cover different levels:
 
-- ``make unit-avar`` (CI) checks every finalize of levels 0 to 4 against the
-  float64 model, at 10 us with 2 ns of white PM and at 1 s with aging (150
+- ``make unit-avar`` (CI) checks the pair count of every finalize of
+  levels 0 to 4 against the float64 model, and the results from 32 pairs
+  up, at 10 us with 2 ns of white PM and at 1 s with aging (150
   epochs each), the invalid epoch, the theory case and the budget run. A
   short run of restarts on the interval in force and of unreached epochs
   checks every level's results and both counters against the model after
