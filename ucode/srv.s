@@ -37,8 +37,9 @@
         .equ    ST_B_KEY, 0x153
         .equ    ST_B_Y, 0x154
         .equ    ST_B_S, 0x155
+        .equ    ST_FIT_LOG2, 0x156      ; h of the block in progress
         .equ    ST_FIRST, 0x141
-        .equ    ST_LAST, 0x155
+        .equ    ST_LAST, 0x156
 
         .equ    MODE_TRACK, 0
         .equ    MODE_ACQUIRE, 1
@@ -431,19 +432,21 @@ acquire_done:
 ; as a = slope 2^40 / I_us in 2^-96 per us, so that it survives a change of
 ; the interval.
 fit_update:
+        sar     r11, integ, 8
+        ld      r10, ST_FIT_INDEX
+        ld      r14, ST_FIT_LOG2
         ld      r8, ST_FIT_SUM
         ld      r9, ST_FIT_RUN
-        ld      r10, ST_FIT_INDEX
-        sar     r11, integ, 8
         li      r12, 1
-        nop     2
+        addi    r10, r10, 1
+        sub     r14, r14, fit
         shlv    r12, r12, fit           ; N
         adds    r8, r8, r11
-        addi    r10, r10, 1
-        nop     2
-        adds    r9, r9, r8
+        bnez    r14, fit_new_log2
+fit_count:
         sub     r13, r10, r12
-        nop     2
+        adds    r9, r9, r8
+        st      fit, ST_FIT_LOG2
         bnez    r13, fit_store
         call    cache_fit
         shlsv   r14, r8, fit
@@ -484,3 +487,12 @@ fit_store:
         st      r9, ST_FIT_RUN
         st      r10, ST_FIT_INDEX
         ret
+
+; A block of another h restarts with this epoch's f as its only term. The
+; sums are taken before the compare resolves, so they are set here rather
+; than cleared.
+fit_new_log2:
+        mov     r8, r11
+        li      r9, 0
+        li      r10, 1
+        br      fit_count

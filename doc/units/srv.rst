@@ -117,13 +117,20 @@ interval below), so ``interval_us`` is the interval of all of its epochs.
 The block restarts, with A0, T and its epoch count cleared:
 
 - after an epoch that does not update the integrator (no valid e_T,
-  slewing, acquisition, holdover or a clamped DAC), and
+  slewing, acquisition, holdover or a clamped DAC),
 - at the start of an epoch whose tick changed the interval in force (STATUS
-  bit 1), before that epoch adds its own f.
+  bit 1), before that epoch adds its own f, and
+- in an epoch whose h differs from the h of the block in progress, before
+  that epoch adds its own f. The h of an epoch is the ``FIT_LOG2`` in force
+  (LOOP bits 11:8 as the program reads them), and an empty block takes the
+  h of the first epoch that adds to it. The comparison is made in the next
+  epoch that adds, whatever epochs lay between. While ENABLE is clear the
+  block is held, so a change made then restarts it at the first epoch that
+  adds after ENABLE is set again.
 
-A fit therefore always spans N consecutive tracking epochs of one interval.
-Until the first block completes after reset, a = 0. A restart leaves a as
-it is.
+A fit therefore always spans N consecutive tracking epochs of one interval
+and one h. Until the first block completes after reset, a = 0. A restart
+leaves a as it is.
 
 In holdover the integrator advances by a times the interval of the next
 epoch:
@@ -311,6 +318,7 @@ to 0x155 taken of (I_next, g, (N^3 - N) x ``interval_us``, b)
 0x150    fallback ensemble Q
 0x151    fallback ensemble phase of the interval opened at the
          last run's tick, f_A times that interval
+0x156    h of the fit block in progress
 ======== ===================================================
 
 Epoch inputs
@@ -377,7 +385,7 @@ time error after 500 epochs of      -2.59 ns          -2.59 ns
 holdover at 500 ms, same aging,
 after an announced change from
 1 s in mid-block
-worst program run (single member)   690 cycles        bound 3,000
+worst program run (single member)   708 cycles        bound 3,000
 =================================== ================= ================
 
 The same suite runs the servo across four changes of the interval (1 s,
