@@ -398,3 +398,8 @@ have given a different steering.
 It also reads STATUS after every run at the reset interval of 10 us and
 compares bit 4 with the model's decision, in tracking at m = 4 to 12 and in
 every kind of run that holds the integrator.
+
+A further case changes ``FIT_LOG2`` in mid-block, to below the block's
+epoch count, above it and with ENABLE clear, and compares the epoch count
+of the block and the slope a in the program state with the model after
+every epoch.

@@ -53,6 +53,7 @@ class Servo:
         self.fit_sum = 0
         self.fit_running = 0
         self.fit_count = 0
+        self.fit_log2 = None                     # h of the block in progress
         self.slope = 0.0                         # per us
         self.skip = 0
         self.interval_us = 0                     # sampled at the last tick, 0 after reset
@@ -64,11 +65,16 @@ class Servo:
         self.fit_count = 0
 
     def _fit_add(self, interval_us):
-        config = self.config
+        # A block is of one h, and an empty one takes the h of its first
+        # epoch. The h in force is compared only here, in an epoch that adds.
+        h = self.config.fit_log2
+        if self.fit_count and h != self.fit_log2:
+            self._fit_restart()
+        self.fit_log2 = h
         self.fit_sum += math.floor(self.integrator * TWO64 / 256.0)
         self.fit_running += self.fit_sum
         self.fit_count += 1
-        n = 1 << config.fit_log2
+        n = 1 << h
         if self.fit_count == n:
             slope = (2.0 ** 40 * 6.0 * ((n + 1) * self.fit_sum - 2 * self.fit_running)
                      / ((n ** 3 - n) * interval_us))

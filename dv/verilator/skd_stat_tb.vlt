@@ -44,6 +44,7 @@ public_flat_rd -module "skd_alu" -var "last_cycles_reg"
 // SERVO AND REGISTER FILE
 public_flat_rd -module "skd_srv" -var "request_reg"
 public_flat_rd -module "skd_alu_regfile" -var "regs_reg"
+public_flat_rd -module "skd_ram_1rw" -var "storage"
 
 // STATISTICS BUDGET
 public_flat_rd -module "skd_avar" -var "due"

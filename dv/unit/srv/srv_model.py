@@ -26,6 +26,7 @@ class ServoModel:
         self.integrator = 0.0
         self.dac_prev = dac_base
         self.fit_values = []
+        self.fit_h = None  # h of the block in progress
         self.slope = 0.0  # fraction per us
         self.epochs = 0  # enabled epochs, of any mode
         self.last_request = None  # epoch of the last acquisition request
@@ -84,6 +85,11 @@ class ServoModel:
         return rate, clamped, step, slew
 
     def fit(self, value):
+        # a block is of one h, and an empty one takes the h of its first epoch
+        if self.fit_values and self.h != self.fit_h:
+            self.fit_values = []
+        if not self.fit_values:
+            self.fit_h = self.h
         self.fit_values.append(value)
         n = 2**self.h
         if len(self.fit_values) == n:

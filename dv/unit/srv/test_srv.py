@@ -379,6 +379,110 @@ async def test_terms_across_change(dut):
     await report_cycles(bench, dut)
 
 
+ST_FIT_INDEX = 0x05          # program state words, from 0x140
+ST_SLOPE = 0x06
+
+
+def fit_state(dut):
+    """Epochs in the block and the slope a (fraction per us) as the program
+    left them in its state words."""
+    storage = dut.u_srv.u_state.g_flops.storage
+    count = int(storage[ST_FIT_INDEX].value)
+    slope = stat_bench.signed(int(storage[ST_SLOPE].value), 64) * 2.0**-96
+    return count, slope
+
+
+def slope_margin(slope, n, interval_us):
+    """Distance allowed between the program's slope and the model's. The
+    program's F lies within 5e-6 / I of the float64 one, which moves a
+    least-squares slope over N epochs by up to 3N / (N^2 - 1) of that, and
+    floor(F / 2^8) by less than 2^-56 an epoch. The program then forms a
+    within a relative 2^-29 and 2 LSB."""
+    per_epoch = 3.0 * n / (n * n - 1) * 5e-6 / (interval_us * 1000.0) + 2.0**-56
+    return per_epoch / interval_us + abs(slope) * 2.0**-29 + 2 * 2.0**-96
+
+
+@cocotb.test()
+async def test_fit_log2_change(dut):
+    """A change of FIT_LOG2 in mid-block restarts the aging fit block, also
+    when it was made with ENABLE clear, and the next block completes at the
+    new N."""
+    bench = await make_bench(dut)
+    model = ServoModel(tc_log2=4, fit_log2=6)
+    reference = ReferenceServo(tc_log2=4, fit_log2=6)
+    await configure(bench, tc_log2=4, fit_log2=6)
+
+    # (FIT_LOG2, ENABLE, epochs), each written before the phase's first tick
+    phases = [
+        (6, 1, 40),
+        (4, 1, 20),             # below the count of the block in progress
+        (5, 1, 42),             # above it
+        (4, 0, 2),
+        (4, 1, 20),             # restarts at the first epoch that adds
+        (5, 0, 1),
+        (4, 0, 1),
+        (4, 1, 14),             # back to the block's own h, which runs on
+    ]
+    wrong = []
+    completed = []              # (epoch, FIT_LOG2) of each block the model completed
+    slope_n = 16                # N of the block that gave the model's slope
+    closest = 0.0               # largest slope difference as a share of its margin
+    epoch = 0
+    for h, enabled, epochs in phases:
+        await bench.write(WINDOW_SRV, REG_LOOP, 4 | (h << 8))
+        await bench.write(WINDOW_SRV, REG_CTRL, enabled)
+        model.h = reference.servo.config.fit_log2 = h
+        for _ in range(epochs):
+            # a ramp, so that every block fits a slope of its own
+            e_t = int(round((20.0 + 0.5 * epoch) * 65536))
+            words = {
+                stat_bench.LS_PM_VALID: PM_ALL_VALID,
+                stat_bench.LS_PM_X_AG: e_t,
+                stat_bench.LS_PM_X_AB: 0,
+                stat_bench.LS_PM_X_BG: 0,
+                stat_bench.LS_PM_E_T: e_t,
+                stat_bench.LS_GREF_STATUS: TRACK | (1 << 2),
+                stat_bench.LS_GREF_RESIDUAL: e_t,
+                stat_bench.LS_GREF_OFFSET: e_t,
+            }
+            await bench.epoch(words)
+            slope_before = model.slope
+            if enabled:
+                model.epoch(TRACK, e_t, e_t, False)
+                reference.epoch(TRACK, e_t, e_t, False)
+                assert model.updated, f"epoch {epoch} does not update the integrator"
+            else:
+                reference.servo.idle(reference.interval_us * 1000.0)
+            if model.slope != slope_before:
+                completed.append((epoch, h))
+                slope_n = 1 << h
+            count, slope = fit_state(dut)
+            count_ref = len(model.fit_values)
+            margin = slope_margin(model.slope, slope_n, model.interval_us)
+            closest = max(closest, abs(slope - model.slope) / margin)
+            if count != count_ref or abs(slope - model.slope) > margin:
+                wrong.append(f"epoch {epoch} (FIT_LOG2 {h}, ENABLE {enabled}): count {count}, "
+                             f"slope {slope:.6e}, model {count_ref}, {model.slope:.6e}")
+
+            # the project's float64 model keeps the same blocks
+            servo_fit = reference.servo
+            if (servo_fit.fit_count != count_ref
+                    or abs(servo_fit.slope - model.slope) > margin):
+                wrong.append(f"epoch {epoch}: float64 model count {servo_fit.fit_count}, "
+                             f"slope {servo_fit.slope:.6e}, unit model {count_ref}, "
+                             f"{model.slope:.6e}")
+            epoch += 1
+
+    dut._log.info("FIT_LOG2 changes: blocks completed in the model at epochs %s, "
+                  "%d of %d epochs differ, slopes within %.1e of their margin", completed,
+                  len(wrong), epoch, closest)
+    for line in wrong[:6]:
+        dut._log.info("%s", line)
+    assert [h for _, h in completed] == [4, 5, 4, 4], f"case must complete {completed}"
+    assert not wrong, f"{len(wrong)} epochs differ from the model, first {wrong[0]}"
+    await report_cycles(bench, dut)
+
+
 @cocotb.test()
 async def test_acquisition(dut):
     """A lagging ToD is stepped forward and a leading one slewed back."""
