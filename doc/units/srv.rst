@@ -264,6 +264,13 @@ that starts it. All three pins come from flops and are held idle
 while ``rst`` is high. Between frames ``dac_cs_n`` is high and ``dac_sclk``
 and ``dac_mosi`` are low.
 
+A frame takes 49 x ``SPI_DIV`` cycles and must end before the next tick, so
+the host must keep 49 x ``SPI_DIV`` below the interval in cycles
+(``SPI_DIV`` at most 97 at the 10 us interval of 4,800 cycles). A tick that
+finds the SPI master busy starts no frame. The old code then stays in force
+over that epoch while D_prev (0x141) already holds the new request, and f =
+f_A + g (D - D_prev) is off by g times the difference of the two codes.
+
 Load/store words
 ~~~~~~~~~~~~~~~~
 
