@@ -289,7 +289,7 @@ word     name         acc.  content
                             interval in force changed at this epoch's tick
 0x109    DAC_CODE     R     the latest clamped request
 0x10A    RATE_READ    R     ``loop_rate``, sign-extended
-0x10B    INTERVAL_    R     ``interval_next_us``, the interval that the next
+0x10B    INTERVAL\_   R     ``interval_next_us``, the interval that the next
          NEXT               tick puts in force
 0x110    RATE         W     bits 31:0 to ``loop_rate``
 0x111    DAC          W     requested code, signed
