@@ -12,3 +12,13 @@ bind skd_twt_cal skd_twt_cal_checker u_skd_twt_cal_checker (
     .calibrated    (calibrated),
     .sum_phase     (sum_phase)
 );
+
+bind skd_twt_cal_parts skd_twt_cal_parts_checker #(
+    .PART_W(PART_W)
+) u_skd_twt_cal_parts_checker (
+    .clk  (clk),
+    .rst  (rst),
+    .level(level_reg),
+    .head (head_reg),
+    .entry(queue_reg[read_ptr_reg])
+);

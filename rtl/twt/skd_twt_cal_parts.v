@@ -52,6 +52,7 @@ module skd_twt_cal_parts (
   localparam SLOTS = 16;
   localparam REQUEST_W = 3 * DIFF_W + 32;
   localparam REQUEST_DEPTH = 4;
+  localparam REQUEST_ADDR_W = 2;
 
   // ARRIVAL QUEUE
   // Up to three parts arrive in one cycle and enter in the order exchange,
@@ -89,6 +90,7 @@ module skd_twt_cal_parts (
   reg [QUEUE_ADDR_W-1:0] read_ptr_reg;
   reg [QUEUE_ADDR_W:0] level_reg;
 
+  reg [REQUEST_ADDR_W:0] request_level_reg;
   wire request_room;
   wire queue_pop = (level_reg != 0) & request_room;
   wire [1:0] arrive_count = {1'b0, arriving[0]} + {1'b0, arriving[1]} + {1'b0, arriving[2]};
@@ -112,6 +114,12 @@ module skd_twt_cal_parts (
     end
   end
 
+  // The next pointer leaves out the reset, which also empties the queue, so
+  // that rst does not reach the head register below.
+  wire head_advance = (level_reg != 0) & (request_level_reg != REQUEST_DEPTH);
+  wire [QUEUE_ADDR_W-1:0] read_ptr_next =
+      read_ptr_reg + {{(QUEUE_ADDR_W - 1) {1'b0}}, head_advance};
+
   always @(posedge clk) begin
     if (rst || !enable) begin
       write_ptr_reg <= {QUEUE_ADDR_W{1'b0}};
@@ -119,14 +127,37 @@ module skd_twt_cal_parts (
       level_reg <= {(QUEUE_ADDR_W + 1) {1'b0}};
     end else begin
       write_ptr_reg <= write_ptr_reg + {1'b0, arrive_count};
-      if (queue_pop) begin
-        read_ptr_reg <= read_ptr_reg + 1'b1;
-      end
+      read_ptr_reg <= read_ptr_next;
       level_reg <= level_sum[QUEUE_ADDR_W:0] - {{QUEUE_ADDR_W{1'b0}}, queue_pop};
     end
   end
 
   // HEAD PART
+  // The head register holds the entry at the read pointer whenever the queue
+  // is not empty, so the slot lookup below starts from a flop rather than
+  // from the queue's read mux. It takes an arrival to that entry in the same
+  // cycle, with the last of the three winning as in the queue. After a reset
+  // or a disable the queue is empty for a cycle, which puts it right again.
+  reg [PART_W-1:0] head_reg;
+  reg [PART_W-1:0] head_next;
+
+  always @(*) begin
+    head_next = queue_reg[read_ptr_next];
+    if (arriving[0] && place_0 == read_ptr_next) begin
+      head_next = arrival[0];
+    end
+    if (arriving[1] && place_1 == read_ptr_next) begin
+      head_next = arrival[1];
+    end
+    if (arriving[2] && place_2 == read_ptr_next) begin
+      head_next = arrival[2];
+    end
+  end
+
+  always @(posedge clk) begin
+    head_reg <= head_next;
+  end
+
   wire [1:0] head_kind;
   wire [TAG_W-1:0] head_tag;
   wire [DIFF_W-1:0] head_value;
@@ -135,7 +166,7 @@ module skd_twt_cal_parts (
   wire head_usable;
 
   assign {head_kind, head_tag, head_value, head_generation, head_station_generation, head_usable} =
-      queue_reg[read_ptr_reg];
+      head_reg;
 
   // SLOTS
   reg [TAG_W-1:4] slot_tag_reg[0:SLOTS-1];  // the slot's index holds bits 3:0
@@ -227,12 +258,9 @@ module skd_twt_cal_parts (
   // A part is taken only when a formed sample would find room. The queue is
   // emptied by a disable, so it is kept here rather than in the shared FIFO,
   // whose reset would then come from a register.
-  localparam REQUEST_ADDR_W = 2;
-
   reg [REQUEST_W-1:0] request_reg[0:REQUEST_DEPTH-1];
   reg [REQUEST_ADDR_W-1:0] request_write_reg;
   reg [REQUEST_ADDR_W-1:0] request_read_reg;
-  reg [REQUEST_ADDR_W:0] request_level_reg;
 
   wire request_pop = m_sample_valid & m_sample_ready;
 

@@ -5,7 +5,8 @@ CHECKERS := dv/checkers/skd_fifo_checker.sv dv/checkers/skd_common_bind.sv \
             dv/checkers/skd_twt_port_checker.sv dv/checkers/skd_twt_port_bind.sv \
             dv/checkers/skd_twt_engine_checker.sv dv/checkers/skd_twt_engine_bind.sv \
             dv/checkers/skd_twt_link_checker.sv dv/checkers/skd_twt_link_bind.sv \
-            dv/checkers/skd_twt_cal_checker.sv dv/checkers/skd_twt_cal_bind.sv \
+            dv/checkers/skd_twt_cal_checker.sv dv/checkers/skd_twt_cal_parts_checker.sv \
+            dv/checkers/skd_twt_cal_bind.sv \
             dv/checkers/skd_twt_regs_checker.sv dv/checkers/skd_twt_regs_bind.sv \
             dv/checkers/skd_twt_checker.sv dv/checkers/skd_twt_bind.sv
 VARIANTS := four two
