@@ -44,23 +44,26 @@ Both builds meet the clock:
 =================================  ============  ============
 Figure                             large         small
 =================================  ============  ============
-Cells                              540,558       352,045
-Registers                          147,613       98,542
-Cell area                          120,787 um^2  70,202 um^2
+Cells                              560,039       361,207
+Registers                          147,911       98,742
+Cell area                          121,238 um^2  70,410 um^2
 Setup WNS, report                  0.0 ps        0.0 ps
 Setup TNS, report                  0.0 ps        0.0 ps
 Failing endpoints, report          0             0
-Worst slack, report                +22.9 ps      +63.7 ps
-Setup slack, layout estimate       0 ps          +2 ps
+Worst slack, report                +0.8 ps       +15.1 ps
+Setup slack, layout estimate       +1 ps         +5 ps
 =================================  ============  ============
 
 The large build is measured by ``make synth`` and the small one by ``make
-synth-small``. The worst paths of the large build run from ``rst`` into
-the read data of the fiber unit's registers (``u_twt.u_regs``, +22.9 ps)
-and from the read pointer of a fiber port's calibration queue into the
-entries it selects (``u_twt.g_port[*].u_cal.u_parts``, +24.8 ps). The
-worst path of the small build runs from the GNSS decision's reference
-count into the span of ``skd_pm_ref`` (+63.7 ps).
+synth-small``. The worst paths of the large build run from the loopback
+scheduler's lead count into the injection counts of its channels
+(``u_lbk.u_sched``, +0.8 ps at channel 11, and below +60 ps at 16
+other channels). That path holds the two 32-bit compares of the lead count
+with the window in one stage ahead of the counts' enables. The rules below
+would compare a cycle ahead, and until that is done it is the path most
+likely to pass the period after a change elsewhere. The worst paths of the
+small build run from ``rst`` into the ensemble's weight sum
+(``u_ens.u_check``, +15.1 ps).
 
 Margin
 ~~~~~~
@@ -97,6 +100,8 @@ skd_alu (mul)       four radix-4 Booth products as carry-save pairs in E1,
                     compression of the rows to two in E2, 64-bit carry-select
                     add in E3, saturation test on a mask in E4
 skd_twt (cal)       adder operands registered a cycle before the part adds
+skd_twt (parts)     head of the part queue held in a register loaded at the
+                    next read pointer, which leaves ``rst`` out
 skd_lbk (track)     load decoded and registered with the host request, floor
                     tests per channel with the source selected after them
 skd_lbk (sched)     gate edges added at the offset's width, record distance
