@@ -110,25 +110,28 @@ Per unit, large build (``make pnr``):
 ========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 unit      cells   area um2  util %  setup WC WNS  setup WC TNS  hold WC WNS  hold WC TNS  setup BC WNS  setup BC TNS  hold BC WNS  hold BC TNS  unrouted  DRC  equivalence  wall s
 ========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
-skd_csr   5277    1138      44.0    521.8         0.0           17.3         0.0          618.4         0.0           32.7         0.0          0         0    proved       53
-skd_ens   7692    1095      42.8    537.9         0.0           29.2         0.0          625.1         0.0           6.7          0.0          0         0    proved       57
-skd_avar  8544    5083      41.0    498.8         0.0           33.2         0.0          605.3         0.0           31.1         0.0          0         0    proved       62
-skd_pm    12664   1928      43.6    253.6         0.0           21.8         0.0          593.5         0.0           19.0         0.0          0         0    proved       65
-skd_dnl   17685   32821     40.4    330.1         0.0           46.7         0.0          531.1         0.0           16.1         0.0          0         0    proved       88
-skd_srv   20301   2882      42.9    352.1         0.0           13.3         0.0          572.2         0.0           31.0         0.0          0         0    proved       75
-skd_gref  27894   4122      42.8    60.2          0.0           35.5         0.0          613.4         0.0           17.1         0.0          0         0    proved       87
-skd_alu   33180   4618      42.6    472.6         0.0           54.7         0.0          617.3         0.0           25.8         0.0          0         0    proved       425
-skd_lbk   56601   7928      43.2    332.0         0.0           47.8         0.0          527.7         0.0           19.0         0.0          0         0    proved       187
-skd_tod   67903   10797     42.9    239.8         0.0           47.6         0.0          478.2         0.0           17.5         0.0          0         0    proved       218
-skd_tsc   83425   13658     43.0    156.8         0.0           48.1         0.0          462.7         0.0           2.2          0.0          0         0    proved       236
-skd_twt   293431  42680     43.5    242.3         0.0           38.4         0.0          496.4         0.0           15.5         0.0          0         0    proved       514
+skd_csr   5277    1138      44.0    521.8         0.0           17.3         0.0          618.4         0.0           32.7         0.0          0         0    proved       56
+skd_ens   7692    1095      42.8    537.9         0.0           29.2         0.0          625.1         0.0           6.7          0.0          0         0    proved       61
+skd_avar  8827    5111      41.3    597.7         0.0           38.5         0.0          681.9         0.0           33.2         0.0          0         0    proved       70
+skd_pm    12664   1928      43.6    253.6         0.0           21.8         0.0          593.5         0.0           19.0         0.0          0         0    proved       77
+skd_dnl   17685   32821     40.4    330.1         0.0           46.7         0.0          531.1         0.0           16.1         0.0          0         0    proved       121
+skd_srv   20301   2882      42.9    352.1         0.0           13.3         0.0          572.2         0.0           31.0         0.0          0         0    proved       100
+skd_gref  27849   4126      42.8    82.4          0.0           14.6         0.0          606.3         0.0           15.7         0.0          0         0    proved       117
+skd_alu   33080   4612      42.4    648.0         0.0           57.8         0.0          689.8         0.0           22.8         0.0          0         0    proved       617
+skd_lbk   56601   7928      43.2    332.0         0.0           47.8         0.0          527.7         0.0           19.0         0.0          0         0    proved       236
+skd_tod   67903   10797     42.9    239.8         0.0           47.6         0.0          478.2         0.0           17.5         0.0          0         0    proved       254
+skd_tsc   83425   13658     43.0    156.8         0.0           48.1         0.0          462.7         0.0           2.2          0.0          0         0    proved       289
+skd_twt   299364  42915     43.4    201.7         0.0           34.9         0.0          496.4         0.0           13.4         0.0          0         0    proved       465
 ========  ======  ========  ======  ============  ============  ===========  ===========  ============  ============  ===========  ===========  ========  ===  ===========  ======
 
 Every unit meets setup and hold at both corners, routes with no violation
-and no unrouted net, and is proved equal to its RTL. The table is from one
-run of ``make pnr`` on the RTL of this tree, with ``PNR_EQ_WALL=3000``,
-three units at a time on two cores each, beside a CI run on two other
-cores.
+and no unrouted net, and is proved equal to its RTL. The table is from
+three runs of ``make pnr`` on the RTL of this tree, with
+``PNR_EQ_WALL=3000``. Ten units ran three at a time on two cores each.
+``skd_alu`` (its ROM) and ``skd_twt`` (its calibration part queue) changed
+after that run, and each was then laid out alone on four cores (``make pnr
+PNR_UNITS=skd_alu``, likewise ``skd_twt``). Other runs shared the machine
+throughout.
 
 Whole builds (``make pnr-top-small``, ``make pnr-top-large``):
 
