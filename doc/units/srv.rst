@@ -200,7 +200,7 @@ offset, once per request:
   the first epoch after a request was measured before the correction took
   effect. They are counted in epochs of any mode, so a request in the last
   epoch of acquisition also blocks a return to acquisition in the next two
-  epochs.
+  epochs. Epochs with ``CTRL.ENABLE`` clear are not counted.
 - e < 0 (ToD lags): ``loop_step_valid`` pulses with ``loop_step_amount`` =
   -e. The amount is below one second, so its nanosecond field is -e / 2^16
   and its fraction field is the low 16 bits of -e.
