@@ -179,7 +179,8 @@ the product. Each entry says what is left open.
   ports and finds unknown bits in them. Resetting the frame registers of
   the unit testbench did not clear it, so another unknown reaches the
   frames. The suite runs under Verilator in CI, from a random start, and
-  passes there. ``make record`` was not run with the fiber ports.
+  passes there. Its five cases are the only failures of ``make record`` on
+  this tree.
 - Mutant M031 (reset value of ``e1_branch_reg`` in ``skd_alu``) is proved
   equivalent to the unmutated sequencer only to depth 12
   (``dv/mutants/equiv/M031.sby``), from a common all-zero start state,
