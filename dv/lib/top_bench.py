@@ -82,3 +82,15 @@ async def host_step(bench, tod, seconds, intervals, remainder_fine=0, margin=100
     assert bench.cycles.now() + 35 < applied, "step request too late in its epoch"
     tod.step(applied, seconds, intervals, remainder_fine)
     return applied
+
+
+# TIME SNAPSHOT
+async def tod_snapshot(bench):
+    """Takes a snapshot of the time of day and returns its coarse count and
+    its time in fine units."""
+    await bench.write(TOD + 0x000, 1)
+    coarse = await bench.read(TOD + 0x010)
+    seconds = await bench.read(TOD + 0x014) | (await bench.read(TOD + 0x018) & 0xFFFF) << 32
+    nanoseconds = await bench.read(TOD + 0x01C) & 0x3FFFFFFF
+    fraction = await bench.read(TOD + 0x020) & 0xFFFF
+    return coarse, (seconds * 10**9 + nanoseconds) * 65_536 + fraction

@@ -5,7 +5,7 @@ from allan import AllanEstimator
 from axil import RESP_OKAY, RESP_SLVERR, TransferAborted
 from testbench import reset
 from tod import TimeOfDay
-from top_bench import AVAR, CSR, DNL, ENS, GREF, LBK, SRV, TOD, TWT, TopBench
+from top_bench import AVAR, CSR, DNL, ENS, GREF, LBK, SRV, TOD, TWT, TopBench, tod_snapshot
 
 INTERVAL_CYCLES = 4800
 FINE_PER_S = 10**9 * 65_536
@@ -189,20 +189,10 @@ async def test_shadow_registers_apply_at_tick(dut):
         failures.append("RATE_ACTIVE not taken at the tick")
     for _ in range(4):
         await bench.cycles.wait(bench.rng.randint(100, 2000))
-        coarse, time = await snapshot(bench)
+        coarse, time = await tod_snapshot(bench)
         if time != tod.fine(coarse):
             failures.append(f"time {time} at cycle {coarse}, model {tod.fine(coarse)}")
     assert not failures, "\n".join(failures)
-
-
-async def snapshot(bench):
-    await bench.write(TOD + 0x000, 1)
-    coarse = await bench.read(TOD + 0x010)
-    low = await bench.read(TOD + 0x014)
-    high = await bench.read(TOD + 0x018) & 0xFFFF
-    ns = await bench.read(TOD + 0x01C) & 0x3FFFFFFF
-    frac = await bench.read(TOD + 0x020) & 0xFFFF
-    return coarse, ((high << 32 | low) * 10**9 + ns) * 65_536 + frac
 
 
 @cocotb.test()
@@ -222,7 +212,7 @@ async def test_snapshot_atomic_across_second(dut):
     failures = []
     await bench.cycles.fall(second_cycle - 60)
     while bench.cycles.now() < second_cycle + 60:
-        coarse, time = await snapshot(bench)
+        coarse, time = await tod_snapshot(bench)
         if time != tod.fine(coarse):
             failures.append(f"snapshot of cycle {coarse}: {time}, model {tod.fine(coarse)}")
     assert not failures, "\n".join(failures)

@@ -2,11 +2,12 @@ import math
 
 import cocotb
 
+from epoch_bench import RATE_ACTIVE
 from gnss_bench import INTERVAL_FINE
 from gref import ACQUISITION, HOLDOVER, TRACKING, GnssReference
 from test_held import ET_VALID, HeldRun
 from timebase import signed
-from top_bench import GREF, SRV, TOD
+from top_bench import GREF, SRV, tod_snapshot
 
 LAG_PS = -39e3
 TC_LOG2 = 12                         # least proportional pull while tracking
@@ -22,9 +23,6 @@ GREF_OFFSET = GREF + 0x050
 GREF_COUNTS = GREF + 0x024
 STEP_COUNT = SRV + 0x44
 SLEW_COUNT = SRV + 0x48
-TOD_CONTROL = TOD + 0x000
-SNAPSHOT = 1 << 0
-RATE_ACTIVE = TOD + 0x03C
 
 # COUNTS
 STAY = 0xFF04                        # LOCK 255, HOLD 4
@@ -102,14 +100,9 @@ class AcquireRun(HeldRun):
         self.base = (await bench.read(STEP_COUNT), await bench.read(SLEW_COUNT))
 
     async def _snapshot(self):
-        bench = self.bench
-        await bench.write(TOD_CONTROL, SNAPSHOT)
-        coarse = await bench.read(TOD + 0x010)
-        seconds = await bench.read(TOD + 0x014) | (await bench.read(TOD + 0x018) & 0xFFFF) << 32
-        nanoseconds = await bench.read(TOD + 0x01C) & 0x3FFFFFFF
-        fraction = await bench.read(TOD + 0x020) & 0xFFFF
-        rate = signed(await bench.read(RATE_ACTIVE), 32)
-        return coarse, (seconds * 10**9 + nanoseconds) * 65_536 + fraction, rate
+        coarse, time = await tod_snapshot(self.bench)
+        rate = signed(await self.bench.read(RATE_ACTIVE), 32)
+        return coarse, time, rate
 
     def _followed(self, epoch):
         # A step applied at tick j + 1 is first seen by the pulse of epoch

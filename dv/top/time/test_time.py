@@ -4,16 +4,14 @@ from board import OscillatorA
 from board_bench import PulseMonitor
 from timebase import FINE_PER_NS, NS_PER_S, P_PS
 from tod import TimeOfDay
-from top_bench import CSR, TOD, TopBench, host_step
+from top_bench import CSR, TOD, TopBench, host_step, tod_snapshot
 
 INTERVAL_CYCLES = 4800
 FINE_PER_S = NS_PER_S * FINE_PER_NS
 UTC_SECONDS = 1_800_000_000
 
 # TOD REGISTERS
-CONTROL = TOD + 0x000
 EVENTS = TOD + 0x008
-SNAP = TOD + 0x010
 INTERVAL = TOD + 0x030
 INTERVAL_ACTIVE = TOD + 0x034
 SKIP_TOTAL = TOD + 0x078
@@ -21,15 +19,6 @@ SKIP_TOTAL = TOD + 0x078
 
 def output(k, offset):
     return TOD + 0x100 + 32 * k + offset
-
-
-async def snapshot(bench):
-    await bench.write(CONTROL, 1)
-    coarse = await bench.read(SNAP)
-    sec = await bench.read(SNAP + 4) | (await bench.read(SNAP + 8) & 0xFFFF) << 32
-    ns = await bench.read(SNAP + 12) & 0x3FFFFFFF
-    frac = await bench.read(SNAP + 16) & 0xFFFF
-    return coarse, (sec * NS_PER_S + ns) * FINE_PER_NS + frac
 
 
 def intervals_to_second(leave):
@@ -43,7 +32,7 @@ async def check_snapshots(bench, model, count):
     failures = []
     for _ in range(count):
         await bench.cycles.wait(bench.rng.randint(50, 3000))
-        coarse, time = await snapshot(bench)
+        coarse, time = await tod_snapshot(bench)
         expected = model.fine(coarse)
         if time != expected:
             failures.append(f"snapshot at cycle {coarse}: {time}, model {expected} "

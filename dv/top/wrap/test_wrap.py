@@ -8,8 +8,8 @@ from gnss_bench import EPOCHS_PER_S, FINE_PER_S, INTERVAL_CYCLES, INTERVAL_FINE
 from gref import ACQUISITION, TRACKING
 from records import check_stream
 from stamp_bench import StampBench
-from timebase import FINE_PER_NS, NS_PER_S, TIME_WRAP, fine_difference
-from top_bench import TOD, TWT, TopBench, host_step
+from timebase import TIME_WRAP, fine_difference
+from top_bench import TOD, TWT, TopBench, host_step, tod_snapshot
 
 UTC_FRACTION_PS = 0.3e12 + 1234.5
 LEAD_PS = 40_000.0
@@ -41,15 +41,6 @@ def count_before_wrap(cycle):
     return (1 << 32) - cycle
 
 
-async def snapshot(bench):
-    await bench.write(TOD + 0x000, 1)
-    coarse = await bench.read(TOD + 0x010)
-    sec = await bench.read(TOD + 0x014) | (await bench.read(TOD + 0x018) & 0xFFFF) << 32
-    ns = await bench.read(TOD + 0x01C) & 0x3FFFFFFF
-    frac = await bench.read(TOD + 0x020) & 0xFFFF
-    return coarse, (sec * NS_PER_S + ns) * FINE_PER_NS + frac
-
-
 def modes(run):
     return [result["mode"] for result in run.results]
 
@@ -76,7 +67,7 @@ async def test_wrap_in_tracking(dut):
     dut._log.info(f"epoch interrupt after each tick by {run.check_ticks()} cycles")
     # The snapshot pairs the count with the time, so the count after the
     # wrap must name the cycle whose time the model gives.
-    coarse, time = await snapshot(run.bench)
+    coarse, time = await tod_snapshot(run.bench)
     cycle = (coarse - run.coarse_start) % (1 << 32)
     if time != run.stamp.tod.fine(cycle) or cycle <= wrap:
         run.failures.append(f"snapshot count {coarse} time {time}, model time "
@@ -150,7 +141,7 @@ async def test_seconds_wrap(dut):
     snapshots = []
     for cycle in (applied + 300, wrap - 400, wrap + 200, wrap + 1500, last):
         await bench.cycles.fall(cycle)
-        snapshots.append(await snapshot(bench))
+        snapshots.append(await tod_snapshot(bench))
     await bench.cycles.wait(600)
     for coarse, time in snapshots:
         expected = tod.fine(coarse) % TIME_WRAP
