@@ -38,6 +38,24 @@ PM_ALL_VALID = 0xF
 NEXT_INTERVAL_WORD = 0xFFF  # stand-in for the grid's announced interval
 
 
+def epoch_words(mode, valid, x_ag, e_t, pm_valid=None):
+    """The load/store words of one epoch of the single-member servo: the
+    reference's mode and validity, x_AG, and e_T as the error, residual and
+    offset. The phase flags are all valid with a valid reading by default."""
+    if pm_valid is None:
+        pm_valid = PM_ALL_VALID if valid else 0
+    return {
+        stat_bench.LS_PM_VALID: pm_valid,
+        stat_bench.LS_PM_X_AG: x_ag,
+        stat_bench.LS_PM_X_AB: 0,
+        stat_bench.LS_PM_X_BG: 0,
+        stat_bench.LS_PM_E_T: e_t,
+        stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
+        stat_bench.LS_GREF_RESIDUAL: e_t,
+        stat_bench.LS_GREF_OFFSET: e_t,
+    }
+
+
 class ReferenceServo:
     """The project's float64 servo model behind the interface of ServoModel."""
 
@@ -110,16 +128,7 @@ class Loop:
                 await bench.put({NEXT_INTERVAL_WORD: announce})
             valid = mode != HOLDOVER
             x_ag, e_t = self.rtl.measure(gn[index])
-            words = {
-                stat_bench.LS_PM_VALID: PM_ALL_VALID if valid else 0,
-                stat_bench.LS_PM_X_AG: x_ag,
-                stat_bench.LS_PM_X_AB: 0,
-                stat_bench.LS_PM_X_BG: 0,
-                stat_bench.LS_PM_E_T: e_t,
-                stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
-                stat_bench.LS_GREF_RESIDUAL: e_t,
-                stat_bench.LS_GREF_OFFSET: e_t,
-            }
+            words = epoch_words(mode, valid, x_ag, e_t)
             steps, slews = len(bench.steps), len(bench.slews)
             rate, cycles = await bench.epoch(words, slewing=slewing_rtl)
             self.worst_cycles = max(self.worst_cycles, cycles)
@@ -282,16 +291,7 @@ async def test_fallback_interval_change(dut):
             bench.dut.interval_us.value = interval_us
             for _ in range(epochs):
                 x_ag = int(rng.integers(-(1 << 30), 1 << 30))
-                words = {
-                    stat_bench.LS_PM_VALID: PM_ALL_VALID,
-                    stat_bench.LS_PM_X_AG: x_ag,
-                    stat_bench.LS_PM_X_AB: 0,
-                    stat_bench.LS_PM_X_BG: 0,
-                    stat_bench.LS_PM_E_T: e_t,
-                    stat_bench.LS_GREF_STATUS: TRACK | (1 << 2),
-                    stat_bench.LS_GREF_RESIDUAL: e_t,
-                    stat_bench.LS_GREF_OFFSET: e_t,
-                }
+                words = epoch_words(TRACK, True, x_ag, e_t)
                 frames = len(bench.dac.frames)
                 await bench.epoch(words)
 
@@ -342,16 +342,7 @@ async def test_terms_across_change(dut):
             await bench.put({NEXT_INTERVAL_WORD: next_us})
             valid = mode != HOLDOVER
             e_t = int(round((30.0 + rng.normal(0.0, 5.0)) * 65536)) if valid else None
-            words = {
-                stat_bench.LS_PM_VALID: PM_ALL_VALID if valid else 0,
-                stat_bench.LS_PM_X_AG: 0,
-                stat_bench.LS_PM_X_AB: 0,
-                stat_bench.LS_PM_X_BG: 0,
-                stat_bench.LS_PM_E_T: e_t or 0,
-                stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
-                stat_bench.LS_GREF_RESIDUAL: e_t or 0,
-                stat_bench.LS_GREF_OFFSET: e_t or 0,
-            }
+            words = epoch_words(mode, valid, 0, e_t or 0)
             stale = copy.deepcopy(model)
             rate_stale, dac_stale, _, _ = stale.epoch(mode, e_t, e_t, False)
             rate_ref, dac_ref, _, _ = model.epoch(mode, e_t, e_t, False, next_interval_us=next_us)
@@ -435,16 +426,7 @@ async def test_fit_log2_change(dut):
         for _ in range(epochs):
             # a ramp, so that every block fits a slope of its own
             e_t = int(round((20.0 + 0.5 * epoch) * 65536))
-            words = {
-                stat_bench.LS_PM_VALID: PM_ALL_VALID,
-                stat_bench.LS_PM_X_AG: e_t,
-                stat_bench.LS_PM_X_AB: 0,
-                stat_bench.LS_PM_X_BG: 0,
-                stat_bench.LS_PM_E_T: e_t,
-                stat_bench.LS_GREF_STATUS: TRACK | (1 << 2),
-                stat_bench.LS_GREF_RESIDUAL: e_t,
-                stat_bench.LS_GREF_OFFSET: e_t,
-            }
+            words = epoch_words(TRACK, True, e_t, e_t)
             await bench.epoch(words)
             slope_before = model.slope
             if enabled:
@@ -543,16 +525,7 @@ async def run_request_plan(bench, name, plan, residuals):
             await bench.write(WINDOW_SRV, REG_CTRL, int(enabled))
         valid = mode != HOLDOVER and residual is not None
         value = residual if valid else 0
-        words = {
-            stat_bench.LS_PM_VALID: PM_ALL_VALID if valid else 0,
-            stat_bench.LS_PM_X_AG: value,
-            stat_bench.LS_PM_X_AB: 0,
-            stat_bench.LS_PM_X_BG: 0,
-            stat_bench.LS_PM_E_T: value,
-            stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
-            stat_bench.LS_GREF_RESIDUAL: value,
-            stat_bench.LS_GREF_OFFSET: value,
-        }
+        words = epoch_words(mode, valid, value, value)
         steps, slews = len(bench.steps), len(bench.slews)
         await bench.epoch(words)
         made = [("step", amount) for amount in bench.steps[steps:]]
@@ -627,16 +600,7 @@ async def test_slew_end_before_run(dut):
     await configure(bench, tc_log2=4)
     model = ServoModel(tc_log2=4, fit_log2=5)
     e_t = round(0.432 * 65536)
-    words = {
-        stat_bench.LS_PM_VALID: PM_ALL_VALID,
-        stat_bench.LS_PM_X_AG: 0,
-        stat_bench.LS_PM_X_AB: 0,
-        stat_bench.LS_PM_X_BG: 0,
-        stat_bench.LS_PM_E_T: e_t,
-        stat_bench.LS_GREF_STATUS: TRACK | (1 << 2),
-        stat_bench.LS_GREF_RESIDUAL: e_t,
-        stat_bench.LS_GREF_OFFSET: e_t,
-    }
+    words = epoch_words(TRACK, True, 0, e_t)
 
     # slewing level at the tick, after it, and as the model sees the epoch
     cases = [
@@ -764,16 +728,7 @@ class HeldCase:
         pm_valid = PM_ALL_VALID if valid else 0
         if not e_t_valid:
             pm_valid &= ~(1 << 3)
-        words = {
-            stat_bench.LS_PM_VALID: pm_valid,
-            stat_bench.LS_PM_X_AG: e_t,
-            stat_bench.LS_PM_X_AB: 0,
-            stat_bench.LS_PM_X_BG: 0,
-            stat_bench.LS_PM_E_T: e_t,
-            stat_bench.LS_GREF_STATUS: mode | (int(valid) << 2),
-            stat_bench.LS_GREF_RESIDUAL: e_t,
-            stat_bench.LS_GREF_OFFSET: e_t,
-        }
+        words = epoch_words(mode, valid, e_t, e_t, pm_valid=pm_valid)
         steps, slews = len(bench.steps), len(bench.slews)
         rate, _ = await bench.epoch(words, slewing=slewing)
         status = await bench.read(WINDOW_SRV, REG_STATUS)
